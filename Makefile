@@ -1,0 +1,60 @@
+VARIANT ?= cpu
+BUILD ?= build
+JOBS ?= 2
+SEEDS ?=
+
+RTL_LIST_cpu := rtl/svl2_cpu.f
+RTL_LIST_io := rtl/svl2_io.f
+RTL_LIST := $(RTL_LIST_$(VARIANT))
+VARIANTS := cpu io
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+export TMPDIR ?= /tmp
+
+.PHONY: all ci lint lint-verilator lint-slang elab test unit model synth pnr mutants clean help
+
+all: lint elab test
+
+help:
+	@echo "make lint | elab | test [VARIANT=cpu|io] | unit | ci | model | synth | pnr | mutants"
+
+ci: lint elab unit test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for v in $(VARIANTS); do \
+	  echo "lint verilator $$v"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_LIST_$$v) \
+	    --top-module svl2_top -Mdir $(BUILD)/lint/$$v || exit 1; \
+	done
+
+lint-slang:
+	@for v in $(VARIANTS); do \
+	  echo "lint slang $$v"; \
+	  $(SLANG) -q -f $(RTL_LIST_$$v) --top svl2_top || exit 1; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for v in $(VARIANTS); do \
+	  echo "elab yosys $$v"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$v.log -c syn/elab.tcl -- $(RTL_LIST_$$v) || exit 1; \
+	done
+
+test:
+	$(PYTHON) dv/run_tests.py --variant $(VARIANT) --build $(BUILD)/dv --jobs $(JOBS) $(if $(SEEDS),--seeds $(SEEDS))
+
+unit:
+	@true
+
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard model/model.mk)
+include $(wildcard syn/syn.mk)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+-f rtl/svl2.f

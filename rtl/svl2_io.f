@@ -1,0 +1,2 @@
++define+SVL2_IO
+-f rtl/svl2.f

@@ -1,0 +1,420 @@
+package svl2_pkg;
+
+  // fixed message field widths
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned LineOffsetBits = 6;
+  localparam int unsigned LineBits = 512;
+  localparam int unsigned BeatBits = 256;
+  localparam int unsigned BeatsPerLine = 2;
+  localparam int unsigned WordsPerBeat = 4;
+  localparam int unsigned WordsPerLine = 8;
+  localparam int unsigned MaxPaBits = 40;
+  localparam int unsigned MaxLineAddrBits = MaxPaBits - LineOffsetBits;
+  localparam int unsigned MaxCores = 4;
+  localparam int unsigned MaxBanks = 2;
+  localparam int unsigned MaxMshrIdBits = 4;
+  localparam int unsigned MaxWbufIdBits = 3;
+  localparam int unsigned MaxGrantIdBits = 2;
+  localparam int unsigned TxnIdBits = 6;
+  localparam int unsigned PartIdBits = 3;
+  localparam int unsigned NumParts = 8;
+  localparam int unsigned RequesterIdBits = 3;
+  localparam int unsigned AxiIdBits = 1 + MaxMshrIdBits;
+  localparam int unsigned IoAxiIdBits = 4;
+  localparam int unsigned IoDataBits = 128;
+
+  // requester numbers: cores first, then the io bridge and the maintenance sequencer
+  localparam int unsigned RequesterIo = 4;
+  localparam int unsigned RequesterCmo = 5;
+
+  typedef logic [MaxLineAddrBits-1:0] line_addr_t;
+  typedef logic [TxnIdBits-1:0] txn_id_t;
+  typedef logic [PartIdBits-1:0] part_id_t;
+  typedef logic [RequesterIdBits-1:0] requester_t;
+  typedef logic [LineBits-1:0] line_data_t;
+  typedef logic [WordsPerLine-1:0] line_poison_t;
+  typedef logic [BeatBits-1:0] beat_data_t;
+  typedef logic [WordsPerBeat-1:0] beat_poison_t;
+
+  // configuration
+  typedef struct packed {
+    int unsigned cores;
+    int unsigned banks;
+    int unsigned sets;
+    int unsigned ways;
+    int unsigned mshrs;
+    int unsigned wbufs;
+    int unsigned wait_entries;
+    int unsigned grant_entries;
+    int unsigned rsp_slots;
+    int unsigned rd_req_slots;
+    int unsigned wr_req_slots;
+    int unsigned snprsp_slots;
+    int unsigned ack_slots;
+    int unsigned partitions;
+    int unsigned pa_bits;
+    int unsigned failed_wr_entries;
+    int unsigned scrub_entries;
+    int unsigned io_enable;
+  } svl2_cfg_t;
+
+  localparam svl2_cfg_t CfgFull = '{
+      cores: 4,
+      banks: 2,
+      sets: 512,
+      ways: 16,
+      mshrs: 16,
+      wbufs: 8,
+      wait_entries: 16,
+      grant_entries: 4,
+      rsp_slots: 2,
+      rd_req_slots: 4,
+      wr_req_slots: 2,
+      snprsp_slots: 2,
+      ack_slots: 4,
+      partitions: 8,
+      pa_bits: 40,
+      failed_wr_entries: 4,
+      scrub_entries: 2,
+      io_enable: 0
+  };
+
+  localparam svl2_cfg_t CfgFullIo = '{
+      cores: 4,
+      banks: 2,
+      sets: 512,
+      ways: 16,
+      mshrs: 16,
+      wbufs: 8,
+      wait_entries: 16,
+      grant_entries: 4,
+      rsp_slots: 2,
+      rd_req_slots: 4,
+      wr_req_slots: 2,
+      snprsp_slots: 2,
+      ack_slots: 4,
+      partitions: 8,
+      pa_bits: 40,
+      failed_wr_entries: 4,
+      scrub_entries: 2,
+      io_enable: 1
+  };
+
+  localparam svl2_cfg_t CfgPnr = '{
+      cores: 4,
+      banks: 2,
+      sets: 128,
+      ways: 8,
+      mshrs: 4,
+      wbufs: 2,
+      wait_entries: 4,
+      grant_entries: 2,
+      rsp_slots: 1,
+      rd_req_slots: 2,
+      wr_req_slots: 1,
+      snprsp_slots: 1,
+      ack_slots: 2,
+      partitions: 8,
+      pa_bits: 40,
+      failed_wr_entries: 2,
+      scrub_entries: 1,
+      io_enable: 0
+  };
+
+  // small simulation build, forces evictions, races and full pools
+  localparam svl2_cfg_t CfgSmall = '{
+      cores: 4,
+      banks: 2,
+      sets: 4,
+      ways: 4,
+      mshrs: 4,
+      wbufs: 2,
+      wait_entries: 2,
+      grant_entries: 2,
+      rsp_slots: 1,
+      rd_req_slots: 2,
+      wr_req_slots: 1,
+      snprsp_slots: 1,
+      ack_slots: 2,
+      partitions: 8,
+      pa_bits: 40,
+      failed_wr_entries: 2,
+      scrub_entries: 1,
+      io_enable: 0
+  };
+
+  localparam svl2_cfg_t CfgFormal = '{
+      cores: 2,
+      banks: 1,
+      sets: 2,
+      ways: 2,
+      mshrs: 2,
+      wbufs: 1,
+      wait_entries: 2,
+      grant_entries: 1,
+      rsp_slots: 1,
+      rd_req_slots: 1,
+      wr_req_slots: 1,
+      snprsp_slots: 1,
+      ack_slots: 1,
+      partitions: 2,
+      pa_bits: 16,
+      failed_wr_entries: 1,
+      scrub_entries: 1,
+      io_enable: 0
+  };
+
+  // shipped build selected by the file list
+`ifdef SVL2_IO
+  localparam svl2_cfg_t CfgDefault = CfgFullIo;
+`else
+  localparam svl2_cfg_t CfgDefault = CfgFull;
+`endif
+
+  // derived widths
+  function automatic int unsigned idx_bits(int unsigned n);
+    return (n > 1) ? $clog2(n) : 1;
+  endfunction
+
+  function automatic int unsigned bank_bits(int unsigned banks);
+    return (banks > 1) ? $clog2(banks) : 0;
+  endfunction
+
+  function automatic int unsigned tag_bits(int unsigned pa_bits, int unsigned banks,
+                                           int unsigned sets);
+    return pa_bits - LineOffsetBits - bank_bits(banks) - idx_bits(sets);
+  endfunction
+
+  // core port opcodes
+  typedef enum logic [2:0] {
+    REQ_READ_SHARED = 3'd0,
+    REQ_READ_UNIQUE = 3'd1,
+    REQ_CLEAN_UNIQUE = 3'd2,
+    REQ_WRITE_BACK = 3'd3,
+    REQ_EVICT = 3'd4,
+    REQ_IO_READ = 3'd5,
+    REQ_IO_WRITE = 3'd6
+  } req_op_e;
+
+  typedef enum logic [2:0] {
+    RSP_GRANT_S = 3'd0,
+    RSP_GRANT_E = 3'd1,
+    RSP_GRANT_E_DATALESS = 3'd2,
+    RSP_COMP = 3'd3,
+    RSP_RETRY = 3'd4,
+    RSP_CREDIT = 3'd5,
+    RSP_IO_DATA = 3'd6
+  } rsp_op_e;
+
+  typedef enum logic {
+    SNP_SHARED = 1'b0,
+    SNP_INV = 1'b1
+  } snp_op_e;
+
+  typedef enum logic {
+    FINAL_I = 1'b0,
+    FINAL_S = 1'b1
+  } snp_final_e;
+
+  typedef struct packed {
+    logic bank;
+    logic [MaxGrantIdBits-1:0] entry;
+  } grant_id_t;
+
+  typedef struct packed {
+    logic bank;
+    logic [MaxMshrIdBits-1:0] mshr;
+    logic victim;
+  } snoop_id_t;
+
+  // core port flits, one 256-bit beat each
+  typedef struct packed {
+    req_op_e op;
+    txn_id_t txn;
+    line_addr_t line;
+    logic part_valid;
+    part_id_t part;
+    logic credited;
+    logic last;
+    beat_poison_t poison;
+    beat_data_t data;
+  } svl2_req_t;
+
+  typedef struct packed {
+    rsp_op_e op;
+    txn_id_t txn;
+    grant_id_t grant;
+    part_id_t part;
+    logic bank;
+    logic beat;
+    logic last;
+    beat_poison_t poison;
+    beat_data_t data;
+  } svl2_rsp_t;
+
+  typedef struct packed {
+    snp_op_e op;
+    line_addr_t line;
+    snoop_id_t id;
+  } svl2_snp_t;
+
+  typedef struct packed {
+    snoop_id_t id;
+    snp_final_e final_state;
+    logic dirty;
+    logic last;
+    beat_poison_t poison;
+    beat_data_t data;
+  } svl2_snprsp_t;
+
+  typedef struct packed {grant_id_t grant;} svl2_ack_t;
+
+  // internal: tag pipe operation kinds
+  typedef enum logic [2:0] {
+    OP_REQ = 3'd0,
+    OP_WRITE = 3'd1,
+    OP_FILL = 3'd2,
+    OP_SNPDONE = 3'd3,
+    OP_GRANT = 3'd4,
+    OP_VREAD = 3'd5,
+    OP_SCRUB = 3'd6,
+    OP_CMO = 3'd7
+  } pipe_kind_e;
+
+  // a whole request as the port hands it to a bank, and as the wait pool keeps it
+  typedef struct packed {
+    requester_t src;
+    req_op_e op;
+    txn_id_t txn;
+    line_addr_t line;
+    part_id_t part;
+    logic credited;
+  } svl2_bank_req_t;
+
+  typedef struct packed {
+    line_poison_t poison;
+    line_data_t   data;
+  } svl2_line_t;
+
+  // port to bank: read-class requests and writes with their line
+  typedef struct packed {
+    svl2_bank_req_t req;
+    svl2_line_t line_data;
+  } svl2_port_op_t;
+
+  // mshr unit to tag pipe: internal passes
+  typedef struct packed {
+    pipe_kind_e kind;
+    logic [MaxMshrIdBits-1:0] mshr;
+    logic replay;
+    logic rsv;
+    svl2_bank_req_t req;
+    logic fill_err;
+    logic [MaxCores-1:0] snp_keep;
+    logic snp_dirty;
+    svl2_line_t line_data;
+  } svl2_mshr_op_t;
+
+  // tag pipe S4 to the mshr unit
+  typedef enum logic [1:0] {
+    WAIT_LINE   = 2'd0,
+    WAIT_VICTIM = 2'd1,
+    WAIT_PINNED = 2'd2
+  } wait_kind_e;
+
+  typedef struct packed {
+    logic alloc;
+    logic takeover;
+    logic [MaxMshrIdBits-1:0] mshr;
+    svl2_bank_req_t req;
+    logic [15:0] way;
+    logic needs_fill;
+    logic needs_snoop;
+    logic victim_valid;
+    line_addr_t victim_line;
+    part_id_t victim_part;
+    logic victim_needs_wbuf;
+    logic victim_dirty;
+    logic victim_needs_snoop;
+    logic wait_valid;
+    wait_kind_e wait_kind;
+    logic [MaxMshrIdBits-1:0] wait_holder;
+    logic done;
+    logic deferred;
+    logic replay_done;
+  } svl2_mshr_cmd_t;
+
+  // tag pipe S4 to the snoop unit
+  typedef struct packed {
+    logic valid;
+    logic [MaxMshrIdBits-1:0] mshr;
+    line_addr_t line;
+    snp_op_e op;
+    logic [MaxCores-1:0] targets;
+    logic victim_valid;
+    line_addr_t victim_line;
+    logic [MaxCores-1:0] victim_targets;
+  } svl2_snoop_cmd_t;
+
+  // tag pipe S4 to the data unit
+  typedef enum logic [1:0] {
+    DATA_NONE = 2'd0,
+    DATA_READ = 2'd1,
+    DATA_WRITE = 2'd2,
+    DATA_WRITE_FWD = 2'd3
+  } data_kind_e;
+
+  // write outcome reported to the port at S4
+  typedef enum logic [1:0] {
+    WR_DONE = 2'd0,
+    WR_PARK = 2'd1
+  } wr_outcome_e;
+
+  // full response message, staged per core per bank
+  typedef struct packed {
+    rsp_op_e op;
+    txn_id_t txn;
+    grant_id_t grant;
+    part_id_t part;
+    logic has_data;
+    svl2_line_t line_data;
+  } svl2_rsp_msg_t;
+
+  typedef struct packed {
+    data_kind_e kind;
+    logic [15:0] set;
+    logic [15:0] way;
+    line_addr_t line;
+    svl2_line_t wdata;
+    logic rsp_valid;
+    requester_t rsp_dest;
+    svl2_rsp_msg_t rsp;
+    logic wbuf_valid;
+    logic [MaxWbufIdBits-1:0] wbuf;
+  } svl2_data_cmd_t;
+
+  // whole snoop response as the port hands it to a bank
+  typedef struct packed {
+    logic [1:0] core;
+    snoop_id_t id;
+    snp_final_e final_state;
+    logic dirty;
+    svl2_line_t line_data;
+  } svl2_snprsp_msg_t;
+
+  // error status types
+  typedef enum logic [2:0] {
+    ERR_NONE = 3'd0,
+    ERR_ECC_UNCORR = 3'd1,
+    ERR_FILL_SLVERR = 3'd2,
+    ERR_FILL_DECERR = 3'd3,
+    ERR_WB_RESP = 3'd4,
+    ERR_WB_POISON = 3'd5,
+    ERR_FAILED_WR_OVF = 3'd6,
+    ERR_CMO = 3'd7
+  } err_type_e;
+
+  // a poisoned 64-bit word is stored with its check bits inverted, syndrome 8'hff
+  localparam logic [7:0] PoisonSyndrome = 8'hff;
+
+endpackage
