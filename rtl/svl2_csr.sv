@@ -1,0 +1,304 @@
+module svl2_csr
+  import svl2_pkg::*;
+#(
+    parameter svl2_cfg_t Cfg = CfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // apb
+    input  logic        apb_psel_i,
+    input  logic        apb_penable_i,
+    input  logic        apb_pwrite_i,
+    input  logic [11:0] apb_paddr_i,
+    // the top byte holds no writable field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [31:0] apb_pwdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        apb_pready_o,
+    output logic [31:0] apb_prdata_o,
+    output logic        apb_pslverr_o,
+
+    // configuration out
+    output logic     [NumParts-1:0][15:0] part_ways_o,
+    output part_id_t [ Cfg.cores:0]       port_part_o,
+    output logic     [ Cfg.cores:0][ 3:0] port_weight_o,
+    output logic                          failed_wr_clear_o,
+
+    // status in
+    input logic                                           init_done_i,
+    input logic       [Cfg.banks-1:0][NumParts-1:0][15:0] part_occ_i,
+    input logic       [Cfg.banks-1:0]                     miss_valid_i,
+    input part_id_t   [Cfg.banks-1:0]                     miss_part_i,
+    input logic       [Cfg.banks-1:0]                     corr_err_i,
+    input logic       [Cfg.banks-1:0]                     scrub_drop_i,
+    input logic       [Cfg.banks-1:0]                     data_err_valid_i,
+    input line_addr_t [Cfg.banks-1:0]                     data_err_line_i,
+    input logic                                           mem_err_valid_i,
+    input err_type_e                                      mem_err_type_i,
+    input line_addr_t                                     mem_err_line_i,
+
+    output logic irq_o
+);
+
+  // register offsets
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrConfig = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
+  localparam logic [11:0] AddrIrqEnable = 12'h010;
+  localparam logic [11:0] AddrErrStatus = 12'h014;
+  localparam logic [11:0] AddrErrAddrLo = 12'h018;
+  localparam logic [11:0] AddrErrAddrHi = 12'h01c;
+  localparam logic [11:0] AddrEccCorrCount = 12'h020;
+  localparam logic [11:0] AddrFailedWrClear = 12'h024;
+  localparam logic [11:0] AddrScrubDropCount = 12'h028;
+  localparam logic [11:0] AddrPortPart = 12'h040;
+  localparam logic [11:0] AddrPortWeight = 12'h060;
+  localparam logic [11:0] AddrPartWays = 12'h100;
+  localparam logic [11:0] AddrPartOcc = 12'h180;
+  localparam logic [11:0] AddrPartMiss = 12'h1a0;
+
+  localparam logic [31:0] IdValue = 32'h5356_4c32;
+  localparam int unsigned NumPorts = Cfg.cores + 1;
+  localparam int unsigned NumErrTypes = 8;
+  localparam logic [15:0] AllWays = 16'((32'd1 << Cfg.ways) - 1);
+
+  logic access;
+  logic wr_access;
+  logic rd_access;
+  logic [31:0] rd_data;
+  logic rd_ok;
+  logic wr_ok;
+
+  logic [NumParts-1:0][15:0] part_ways_q;
+  part_id_t [NumPorts-1:0] port_part_q;
+  logic [NumPorts-1:0][3:0] port_weight_q;
+  logic irq_enable_q;
+  logic err_valid_q;
+  err_type_e err_type_q;
+  line_addr_t err_line_q;
+  logic [NumErrTypes-1:0] err_sticky_q;
+  logic [31:0] corr_count_q;
+  logic [31:0] scrub_drop_count_q;
+  logic [NumParts-1:0][31:0] part_miss_q;
+  logic [NumParts-1:0][15:0] part_occ_sum;
+
+  // apb decode
+  assign access = apb_psel_i && apb_penable_i;
+  assign wr_access = access && apb_pwrite_i;
+  assign rd_access = access && !apb_pwrite_i;
+  assign apb_pready_o = 1'b1;
+
+  logic [2:0] word_index;
+  assign word_index = apb_paddr_i[4:2];
+
+  function automatic logic in_block(logic [11:0] addr, logic [11:0] base, int unsigned count);
+    return (addr >= base) && (addr < base + 12'(4 * count)) && (addr[1:0] == 2'b00);
+  endfunction
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      part_occ_sum[p] = '0;
+      for (int unsigned b = 0; b < Cfg.banks; b++) begin
+        part_occ_sum[p] = part_occ_sum[p] + part_occ_i[b][p];
+      end
+    end
+  end
+
+  // read mux
+  always_comb begin
+    rd_data = '0;
+    rd_ok   = 1'b1;
+    unique case (1'b1)
+      apb_paddr_i == AddrId: rd_data = IdValue;
+      apb_paddr_i == AddrConfig: begin
+        rd_data[3:0]   = 4'(Cfg.cores);
+        rd_data[7:4]   = 4'(Cfg.banks);
+        rd_data[15:8]  = 8'(Cfg.ways);
+        rd_data[23:16] = 8'(Cfg.mshrs);
+        rd_data[27:24] = 4'(idx_bits(Cfg.sets));
+        rd_data[28]    = (Cfg.io_enable != 0);
+      end
+      apb_paddr_i == AddrStatus: rd_data[0] = init_done_i;
+      apb_paddr_i == AddrIrqEnable: rd_data[0] = irq_enable_q;
+      apb_paddr_i == AddrErrStatus: begin
+        rd_data[2:0] = err_type_q;
+        rd_data[8] = err_valid_q;
+        rd_data[23:16] = err_sticky_q;
+      end
+      apb_paddr_i == AddrErrAddrLo: rd_data = {err_line_q[25:0], 6'b0};
+      apb_paddr_i == AddrErrAddrHi: rd_data[7:0] = err_line_q[33:26];
+      apb_paddr_i == AddrEccCorrCount: rd_data = corr_count_q;
+      apb_paddr_i == AddrScrubDropCount: rd_data = scrub_drop_count_q;
+      in_block(apb_paddr_i, AddrPortPart, NumPorts): rd_data[2:0] = port_part_q[word_index];
+      in_block(apb_paddr_i, AddrPortWeight, NumPorts): rd_data[3:0] = port_weight_q[word_index];
+      in_block(apb_paddr_i, AddrPartWays, NumParts): rd_data[15:0] = part_ways_q[word_index];
+      in_block(apb_paddr_i, AddrPartOcc, NumParts): rd_data[15:0] = part_occ_sum[word_index];
+      in_block(apb_paddr_i, AddrPartMiss, NumParts): rd_data = part_miss_q[word_index];
+      default: rd_ok = 1'b0;
+    endcase
+  end
+
+  // writable offsets and refused values
+  always_comb begin
+    wr_ok = 1'b0;
+    unique case (1'b1)
+      apb_paddr_i == AddrIrqEnable: wr_ok = 1'b1;
+      apb_paddr_i == AddrErrStatus: wr_ok = 1'b1;
+      apb_paddr_i == AddrEccCorrCount: wr_ok = 1'b1;
+      apb_paddr_i == AddrScrubDropCount: wr_ok = 1'b1;
+      apb_paddr_i == AddrFailedWrClear: wr_ok = 1'b1;
+      in_block(apb_paddr_i, AddrPortPart, NumPorts): wr_ok = 1'b1;
+      in_block(apb_paddr_i, AddrPortWeight, NumPorts): wr_ok = 1'b1;
+      // a mask without an existing way would leave the partition nowhere to allocate
+      in_block(apb_paddr_i, AddrPartWays, NumParts): wr_ok = (apb_pwdata_i[15:0] & AllWays) != '0;
+      default: wr_ok = 1'b0;
+    endcase
+  end
+
+  assign apb_prdata_o = rd_access ? rd_data : '0;
+  assign apb_pslverr_o = (rd_access && !rd_ok) || (wr_access && !wr_ok);
+  assign failed_wr_clear_o = wr_access && (apb_paddr_i == AddrFailedWrClear) && apb_pwdata_i[0];
+
+  // configuration registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_ways_q   <= {NumParts{AllWays}};
+      port_part_q   <= '0;
+      port_weight_q <= {NumPorts{4'd1}};
+      irq_enable_q  <= 1'b0;
+    end else if (wr_access && wr_ok) begin
+      if (apb_paddr_i == AddrIrqEnable) begin
+        irq_enable_q <= apb_pwdata_i[0];
+      end
+      if (in_block(apb_paddr_i, AddrPortPart, NumPorts)) begin
+        port_part_q[word_index] <= apb_pwdata_i[2:0];
+      end
+      if (in_block(apb_paddr_i, AddrPortWeight, NumPorts)) begin
+        port_weight_q[word_index] <= apb_pwdata_i[3:0];
+      end
+      if (in_block(apb_paddr_i, AddrPartWays, NumParts)) begin
+        part_ways_q[word_index] <= apb_pwdata_i[15:0] & AllWays;
+      end
+    end
+  end
+
+  assign part_ways_o   = part_ways_q;
+  assign port_part_o   = port_part_q;
+  assign port_weight_o = port_weight_q;
+
+  // error capture, first error wins
+  logic new_err;
+  err_type_e new_err_type;
+  line_addr_t new_err_line;
+  logic [NumErrTypes-1:0] new_sticky;
+  logic err_clear;
+  logic [NumErrTypes-1:0] sticky_clear;
+
+  always_comb begin
+    new_err = 1'b0;
+    new_err_type = ERR_NONE;
+    new_err_line = '0;
+    new_sticky = '0;
+    for (int b = Cfg.banks - 1; b >= 0; b--) begin
+      if (data_err_valid_i[b]) begin
+        new_err = 1'b1;
+        new_err_type = ERR_ECC_UNCORR;
+        new_err_line = data_err_line_i[b];
+        new_sticky[ERR_ECC_UNCORR] = 1'b1;
+      end
+    end
+    if (mem_err_valid_i) begin
+      new_err = 1'b1;
+      new_err_type = mem_err_type_i;
+      new_err_line = mem_err_line_i;
+      new_sticky[mem_err_type_i] = 1'b1;
+    end
+  end
+
+  assign err_clear = wr_access && (apb_paddr_i == AddrErrStatus) && apb_pwdata_i[8];
+  assign sticky_clear = (wr_access && (apb_paddr_i == AddrErrStatus)) ? apb_pwdata_i[23:16] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q  <= 1'b0;
+      err_type_q   <= ERR_NONE;
+      err_line_q   <= '0;
+      err_sticky_q <= '0;
+    end else begin
+      if (new_err && (!err_valid_q || err_clear)) begin
+        err_valid_q <= 1'b1;
+        err_type_q  <= new_err_type;
+        err_line_q  <= new_err_line;
+      end else if (err_clear) begin
+        err_valid_q <= 1'b0;
+      end
+      err_sticky_q <= (err_sticky_q & ~sticky_clear) | new_sticky;
+    end
+  end
+
+  assign irq_o = irq_enable_q && (err_sticky_q != '0);
+
+  // counters
+  function automatic logic [31:0] sat_add(logic [31:0] value, logic [1:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(step);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  logic [1:0] corr_step;
+  logic [1:0] drop_step;
+  always_comb begin
+    corr_step = '0;
+    drop_step = '0;
+    for (int unsigned b = 0; b < Cfg.banks; b++) begin
+      corr_step = corr_step + 2'(corr_err_i[b]);
+      drop_step = drop_step + 2'(scrub_drop_i[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_count_q <= '0;
+      scrub_drop_count_q <= '0;
+    end else begin
+      if (wr_access && apb_paddr_i == AddrEccCorrCount) begin
+        corr_count_q <= '0;
+      end else begin
+        corr_count_q <= sat_add(corr_count_q, corr_step);
+      end
+      if (wr_access && apb_paddr_i == AddrScrubDropCount) begin
+        scrub_drop_count_q <= '0;
+      end else begin
+        scrub_drop_count_q <= sat_add(scrub_drop_count_q, drop_step);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_miss_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumParts; p++) begin
+        logic [1:0] step;
+        step = '0;
+        for (int unsigned b = 0; b < Cfg.banks; b++) begin
+          step = step + 2'(miss_valid_i[b] && (miss_part_i[b] == part_id_t'(p)));
+        end
+        part_miss_q[p] <= sat_add(part_miss_q[p], step);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  pready_always_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pready_o);
+  penable_after_psel_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_penable_i |-> apb_psel_i);
+  part_ways_nonzero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> (part_ways_q[0] != '0));
+  irq_needs_error_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o |-> (err_sticky_q != '0));
+`endif
+
+endmodule
