@@ -1,0 +1,378 @@
+module svl2_port #(
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter type req_t = svl2_pkg::svl2_req_t,
+    parameter type rsp_t = svl2_pkg::svl2_rsp_t,
+    parameter type snp_t = svl2_pkg::svl2_snp_t,
+    parameter type snprsp_t = svl2_pkg::svl2_snprsp_t,
+    parameter type ack_t = svl2_pkg::svl2_ack_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // both banks have finished their invalidation walk
+    input logic init_done_i,
+
+    // register file, index = core, then io
+    input svl2_pkg::part_id_t [Cfg.cores:0]      port_part_i,
+    input logic               [Cfg.cores:0][3:0] port_weight_i,
+
+    // core links, index = core
+    input  logic    [Cfg.cores-1:0] core_req_valid_i,
+    input  req_t    [Cfg.cores-1:0] core_req_i,
+    output logic    [Cfg.cores-1:0] core_req_rd_credit_o,
+    output logic    [Cfg.cores-1:0] core_req_wr_credit_o,
+    output logic    [Cfg.cores-1:0] core_rsp_valid_o,
+    output rsp_t    [Cfg.cores-1:0] core_rsp_o,
+    input  logic    [Cfg.cores-1:0] core_rsp_credit_i,
+    output logic    [Cfg.cores-1:0] core_snp_valid_o,
+    output snp_t    [Cfg.cores-1:0] core_snp_o,
+    input  logic    [Cfg.cores-1:0] core_snp_credit_i,
+    input  logic    [Cfg.cores-1:0] core_snprsp_valid_i,
+    input  snprsp_t [Cfg.cores-1:0] core_snprsp_i,
+    output logic    [Cfg.cores-1:0] core_snprsp_credit_o,
+    input  logic    [Cfg.cores-1:0] core_ack_valid_i,
+    input  ack_t    [Cfg.cores-1:0] core_ack_i,
+    output logic    [Cfg.cores-1:0] core_ack_credit_o,
+
+    // io slave, held idle in this build
+    input  logic [  3:0] s_axi_awid_i,
+    input  logic [ 39:0] s_axi_awaddr_i,
+    input  logic [  7:0] s_axi_awlen_i,
+    input  logic [  2:0] s_axi_awsize_i,
+    input  logic [  1:0] s_axi_awburst_i,
+    input  logic         s_axi_awlock_i,
+    input  logic         s_axi_awvalid_i,
+    output logic         s_axi_awready_o,
+    input  logic [127:0] s_axi_wdata_i,
+    input  logic [ 15:0] s_axi_wstrb_i,
+    input  logic         s_axi_wlast_i,
+    input  logic         s_axi_wvalid_i,
+    output logic         s_axi_wready_o,
+    output logic [  3:0] s_axi_bid_o,
+    output logic [  1:0] s_axi_bresp_o,
+    output logic         s_axi_bvalid_o,
+    input  logic         s_axi_bready_i,
+    input  logic [  3:0] s_axi_arid_i,
+    input  logic [ 39:0] s_axi_araddr_i,
+    input  logic [  7:0] s_axi_arlen_i,
+    input  logic [  2:0] s_axi_arsize_i,
+    input  logic [  1:0] s_axi_arburst_i,
+    input  logic         s_axi_arlock_i,
+    input  logic         s_axi_arvalid_i,
+    output logic         s_axi_arready_o,
+    output logic [  3:0] s_axi_rid_o,
+    output logic [127:0] s_axi_rdata_o,
+    output logic [  1:0] s_axi_rresp_o,
+    output logic         s_axi_rlast_o,
+    output logic         s_axi_rvalid_o,
+    input  logic         s_axi_rready_i,
+
+    // bank side, index = bank
+    output logic [Cfg.banks-1:0] bank_op_valid_o,
+    output svl2_pkg::svl2_port_op_t [Cfg.banks-1:0] bank_op_o,
+    input logic [Cfg.banks-1:0] bank_op_ready_i,
+    input logic [Cfg.banks-1:0][3:0] bank_busy_set_valid_i,
+    input logic [Cfg.banks-1:0][3:0][15:0] bank_busy_set_i,
+    input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_grant_ok_i,
+    input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_rsp_ok_i,
+    input logic [Cfg.banks-1:0] bank_wr_outcome_valid_i,
+    input svl2_pkg::wr_outcome_e [Cfg.banks-1:0] bank_wr_outcome_i,
+    input logic [Cfg.banks-1:0][1:0] bank_wr_outcome_core_i,
+    input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_snprsp_seen_i,
+    input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_rsp_valid_i,
+    input svl2_pkg::svl2_rsp_msg_t [Cfg.banks-1:0][Cfg.cores-1:0] bank_rsp_i,
+    output logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_rsp_pop_o,
+    input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_snp_valid_i,
+    input snp_t [Cfg.banks-1:0][Cfg.cores-1:0] bank_snp_i,
+    output logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_snp_pop_o,
+    output logic [Cfg.banks-1:0] bank_snprsp_valid_o,
+    output svl2_pkg::svl2_snprsp_msg_t [Cfg.banks-1:0] bank_snprsp_o,
+    output logic [Cfg.banks-1:0] bank_ack_valid_o,
+    output logic [Cfg.banks-1:0][1:0] bank_ack_core_o,
+    output logic [Cfg.banks-1:0][svl2_pkg::MaxGrantIdBits-1:0] bank_ack_entry_o
+);
+
+  import svl2_pkg::*;
+
+  localparam int unsigned Cores = Cfg.cores;
+  localparam int unsigned Banks = Cfg.banks;
+  localparam int unsigned BankIdxBits = idx_bits(Banks);
+
+  // core links
+  logic [Cores-1:0][Banks-1:0] link_rd_valid;
+  svl2_bank_req_t [Cores-1:0][Banks-1:0] link_rd_req;
+  logic [Cores-1:0][Banks-1:0] link_rd_next_valid;
+  svl2_bank_req_t [Cores-1:0][Banks-1:0] link_rd_next;
+  logic [Cores-1:0][Banks-1:0] link_rd_pop;
+  logic [Cores-1:0][Banks-1:0] link_wr_valid;
+  svl2_port_op_t [Cores-1:0][Banks-1:0] link_wr_op;
+  logic [Cores-1:0][Banks-1:0] link_wr_issue;
+  logic [Cores-1:0][Banks-1:0] link_wr_outcome_valid;
+  wr_outcome_e [Cores-1:0][Banks-1:0] link_wr_outcome;
+  logic [Cores-1:0][Banks-1:0] link_snprsp_seen;
+  logic [Cores-1:0][Banks-1:0] link_rsp_valid;
+  svl2_rsp_msg_t [Cores-1:0][Banks-1:0] link_rsp;
+  logic [Cores-1:0][Banks-1:0] link_rsp_pop;
+  logic [Cores-1:0][Banks-1:0] link_snp_valid;
+  snp_t [Cores-1:0][Banks-1:0] link_snp;
+  logic [Cores-1:0][Banks-1:0] link_snp_pop;
+  logic [Cores-1:0] snprsp_head_valid;
+  svl2_snprsp_msg_t [Cores-1:0] snprsp_head;
+  logic [Cores-1:0] snprsp_pop;
+  logic [Cores-1:0] ack_head_valid;
+  ack_t [Cores-1:0] ack_head;
+  logic [Cores-1:0] ack_pop;
+
+  // bank arbiters
+  logic [Banks-1:0][Cores-1:0] arb_rd_valid;
+  svl2_bank_req_t [Banks-1:0][Cores-1:0] arb_rd_req;
+  logic [Banks-1:0][Cores-1:0] arb_rd_next_valid;
+  svl2_bank_req_t [Banks-1:0][Cores-1:0] arb_rd_next;
+  logic [Banks-1:0][Cores-1:0] arb_rd_pop;
+  logic [Banks-1:0][Cores-1:0] arb_wr_valid;
+  svl2_port_op_t [Banks-1:0][Cores-1:0] arb_wr_op;
+  logic [Banks-1:0][Cores-1:0] arb_wr_issue;
+
+  for (genvar c = 0; c < Cores; c++) begin : gen_cross
+    for (genvar b = 0; b < Banks; b++) begin : gen_bank
+      assign arb_rd_valid[b][c] = link_rd_valid[c][b];
+      assign arb_rd_req[b][c] = link_rd_req[c][b];
+      assign arb_rd_next_valid[b][c] = link_rd_next_valid[c][b];
+      assign arb_rd_next[b][c] = link_rd_next[c][b];
+      assign link_rd_pop[c][b] = arb_rd_pop[b][c];
+      assign arb_wr_valid[b][c] = link_wr_valid[c][b];
+      assign arb_wr_op[b][c] = link_wr_op[c][b];
+      assign link_wr_issue[c][b] = arb_wr_issue[b][c];
+      assign link_wr_outcome_valid[c][b] = bank_wr_outcome_valid_i[b] &&
+          (bank_wr_outcome_core_i[b] == 2'(c));
+      assign link_wr_outcome[c][b] = bank_wr_outcome_i[b];
+      assign link_snprsp_seen[c][b] = bank_snprsp_seen_i[b][c];
+      assign link_rsp_valid[c][b] = bank_rsp_valid_i[b][c];
+      assign link_rsp[c][b] = bank_rsp_i[b][c];
+      assign bank_rsp_pop_o[b][c] = link_rsp_pop[c][b];
+      assign link_snp_valid[c][b] = bank_snp_valid_i[b][c];
+      assign link_snp[c][b] = bank_snp_i[b][c];
+      assign bank_snp_pop_o[b][c] = link_snp_pop[c][b];
+    end
+  end
+
+  for (genvar c = 0; c < Cores; c++) begin : gen_link
+    svl2_port_link #(
+        .Cfg(Cfg),
+        .req_t(req_t),
+        .rsp_t(rsp_t),
+        .snp_t(snp_t),
+        .snprsp_t(snprsp_t),
+        .ack_t(ack_t),
+        .Core(c)
+    ) u_link (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .init_done_i(init_done_i),
+        .port_part_i(port_part_i[c]),
+        .req_valid_i(core_req_valid_i[c]),
+        .req_i(core_req_i[c]),
+        .req_rd_credit_o(core_req_rd_credit_o[c]),
+        .req_wr_credit_o(core_req_wr_credit_o[c]),
+        .rsp_valid_o(core_rsp_valid_o[c]),
+        .rsp_o(core_rsp_o[c]),
+        .rsp_credit_i(core_rsp_credit_i[c]),
+        .snp_valid_o(core_snp_valid_o[c]),
+        .snp_o(core_snp_o[c]),
+        .snp_credit_i(core_snp_credit_i[c]),
+        .snprsp_valid_i(core_snprsp_valid_i[c]),
+        .snprsp_i(core_snprsp_i[c]),
+        .snprsp_credit_o(core_snprsp_credit_o[c]),
+        .ack_valid_i(core_ack_valid_i[c]),
+        .ack_i(core_ack_i[c]),
+        .ack_credit_o(core_ack_credit_o[c]),
+        .rd_head_valid_o(link_rd_valid[c]),
+        .rd_head_o(link_rd_req[c]),
+        .rd_next_valid_o(link_rd_next_valid[c]),
+        .rd_next_o(link_rd_next[c]),
+        .rd_pop_i(link_rd_pop[c]),
+        .wr_head_valid_o(link_wr_valid[c]),
+        .wr_head_o(link_wr_op[c]),
+        .wr_issue_i(link_wr_issue[c]),
+        .wr_outcome_valid_i(link_wr_outcome_valid[c]),
+        .wr_outcome_i(link_wr_outcome[c]),
+        .snprsp_seen_i(link_snprsp_seen[c]),
+        .rsp_head_valid_i(link_rsp_valid[c]),
+        .rsp_head_i(link_rsp[c]),
+        .rsp_pop_o(link_rsp_pop[c]),
+        .snp_head_valid_i(link_snp_valid[c]),
+        .snp_head_i(link_snp[c]),
+        .snp_pop_o(link_snp_pop[c]),
+        .snprsp_head_valid_o(snprsp_head_valid[c]),
+        .snprsp_head_o(snprsp_head[c]),
+        .snprsp_pop_i(snprsp_pop[c]),
+        .ack_head_valid_o(ack_head_valid[c]),
+        .ack_head_o(ack_head[c]),
+        .ack_pop_i(ack_pop[c])
+    );
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_arb
+    svl2_port_bank_arb #(
+        .Cfg(Cfg)
+    ) u_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .weight_i(port_weight_i[Cores-1:0]),
+        .rd_valid_i(arb_rd_valid[b]),
+        .rd_req_i(arb_rd_req[b]),
+        .rd_next_valid_i(arb_rd_next_valid[b]),
+        .rd_next_i(arb_rd_next[b]),
+        .rd_pop_o(arb_rd_pop[b]),
+        .wr_valid_i(arb_wr_valid[b]),
+        .wr_op_i(arb_wr_op[b]),
+        .wr_issue_o(arb_wr_issue[b]),
+        .busy_set_valid_i(bank_busy_set_valid_i[b]),
+        .busy_set_i(bank_busy_set_i[b]),
+        .grant_ok_i(bank_grant_ok_i[b]),
+        .rsp_ok_i(bank_rsp_ok_i[b]),
+        .op_valid_o(bank_op_valid_o[b]),
+        .op_o(bank_op_o[b]),
+        .op_ready_i(bank_op_ready_i[b])
+    );
+  end
+
+  // snoop responses and acks to the bank they name, one per bank per cycle
+  logic [Banks-1:0][Cores-1:0] snprsp_req;
+  logic [Banks-1:0][Cores-1:0] snprsp_grant;
+  logic [Banks-1:0] snprsp_grant_valid;
+  logic [Banks-1:0][Cores-1:0] ack_req;
+  logic [Banks-1:0][Cores-1:0] ack_grant;
+  logic [Banks-1:0] ack_grant_valid;
+
+  function automatic logic [BankIdxBits-1:0] bank_index(logic bank);
+    return (Banks > 1) ? BankIdxBits'(bank) : '0;
+  endfunction
+
+  always_comb begin
+    snprsp_pop = '0;
+    ack_pop = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned c = 0; c < Cores; c++) begin
+        snprsp_req[b][c] = snprsp_head_valid[c] &&
+            (bank_index(snprsp_head[c].id.bank) == BankIdxBits'(b));
+        ack_req[b][c] = ack_head_valid[c] &&
+            (bank_index(ack_head[c].grant.bank) == BankIdxBits'(b));
+        snprsp_pop[c] |= snprsp_grant[b][c];
+        ack_pop[c] |= ack_grant[b][c];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_fwd
+    svl2_rr_arb #(
+        .Width(Cores)
+    ) u_snprsp_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .req_i(snprsp_req[b]),
+        .advance_i(1'b1),
+        .grant_o(snprsp_grant[b]),
+        .valid_o(snprsp_grant_valid[b])
+    );
+
+    svl2_rr_arb #(
+        .Width(Cores)
+    ) u_ack_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .req_i(ack_req[b]),
+        .advance_i(1'b1),
+        .grant_o(ack_grant[b]),
+        .valid_o(ack_grant_valid[b])
+    );
+
+    svl2_snprsp_msg_t snprsp_sel;
+    logic [1:0] ack_core;
+    ack_t ack_sel;
+
+    always_comb begin
+      snprsp_sel = snprsp_head[0];
+      ack_sel = ack_head[0];
+      ack_core = '0;
+      for (int unsigned c = 1; c < Cores; c++) begin
+        if (snprsp_grant[b][c]) begin
+          snprsp_sel = snprsp_head[c];
+        end
+        if (ack_grant[b][c]) begin
+          ack_sel  = ack_head[c];
+          ack_core = 2'(c);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_snprsp_valid_o[b] <= 1'b0;
+        bank_ack_valid_o[b] <= 1'b0;
+      end else begin
+        bank_snprsp_valid_o[b] <= snprsp_grant_valid[b];
+        bank_ack_valid_o[b] <= ack_grant_valid[b];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (snprsp_grant_valid[b]) begin
+        bank_snprsp_o[b] <= snprsp_sel;
+      end
+      if (ack_grant_valid[b]) begin
+        bank_ack_core_o[b]  <= ack_core;
+        bank_ack_entry_o[b] <= ack_sel.grant.entry;
+      end
+    end
+  end
+
+  // io slave idle in this build
+  assign s_axi_awready_o = 1'b0;
+  assign s_axi_wready_o = 1'b0;
+  assign s_axi_bid_o = '0;
+  assign s_axi_bresp_o = '0;
+  assign s_axi_bvalid_o = 1'b0;
+  assign s_axi_arready_o = 1'b0;
+  assign s_axi_rid_o = '0;
+  assign s_axi_rdata_o = '0;
+  assign s_axi_rresp_o = '0;
+  assign s_axi_rlast_o = 1'b0;
+  assign s_axi_rvalid_o = 1'b0;
+
+  logic unused_io;
+  assign unused_io = ^{s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i,
+                       s_axi_awburst_i, s_axi_awlock_i, s_axi_awvalid_i, s_axi_wdata_i,
+                       s_axi_wstrb_i, s_axi_wlast_i, s_axi_wvalid_i, s_axi_bready_i,
+                       s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i,
+                       s_axi_arburst_i, s_axi_arlock_i, s_axi_arvalid_i, s_axi_rready_i,
+                       port_part_i[Cores], port_weight_i[Cores]};
+
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank_asserts
+    op_handshake_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_op_valid_o[b] |-> bank_op_o[b].req.src < requester_t'(Cores));
+    op_bank_matches_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_op_valid_o[b] |-> (Banks == 1) || (bank_op_o[b].req.line[0] == b[0]));
+    snprsp_one_per_bank_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snprsp_grant[b]));
+    ack_one_per_bank_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ack_grant[b]));
+    snprsp_to_named_bank_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_snprsp_valid_o[b] |-> bank_index(
+        bank_snprsp_o[b].id.bank
+    ) == BankIdxBits'(b));
+    outcome_core_in_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_wr_outcome_valid_i[b] |-> int'(bank_wr_outcome_core_i[b]) < Cores);
+  end
+
+  io_slave_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o && !s_axi_bvalid_o &&
+      !s_axi_rvalid_o);
+`endif
+
+endmodule
