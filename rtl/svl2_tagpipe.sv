@@ -1,0 +1,794 @@
+module svl2_tagpipe #(
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter int unsigned Bank = 0,
+    localparam int unsigned SetBits = svl2_pkg::idx_bits(Cfg.sets),
+    localparam int unsigned WayBits = svl2_pkg::idx_bits(Cfg.ways),
+    localparam int unsigned MshrBits = svl2_pkg::idx_bits(Cfg.mshrs),
+    localparam int unsigned MshrCountBits = $clog2(Cfg.mshrs + 1),
+    localparam int unsigned WaitCountBits = $clog2(Cfg.wait_entries + 1),
+    localparam int unsigned GrantBits = svl2_pkg::idx_bits(Cfg.grant_entries),
+    localparam int unsigned OccBits = $clog2(Cfg.sets * Cfg.ways + 1)
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
+
+    // port
+    input  logic                                          port_op_valid_i,
+    input  svl2_pkg::svl2_port_op_t                       port_op_i,
+    output logic                                          port_op_ready_o,
+    // index 0 is the mshr or scrub op entering s1 this cycle (combinational, never
+    // the port op, so it does not depend on port_op_valid_i); 1 to 3 are s2 to s4
+    output logic                    [          3:0]       busy_set_valid_o,
+    output logic                    [          3:0][15:0] busy_set_o,
+    output logic                    [Cfg.cores-1:0]       grant_ok_o,
+    output logic                    [Cfg.cores-1:0]       rsp_ok_o,
+    input  logic                    [Cfg.cores-1:0]       rsp_pop_i,
+    output logic                                          wr_outcome_valid_o,
+    output svl2_pkg::wr_outcome_e                         wr_outcome_o,
+    output logic                    [          1:0]       wr_outcome_core_o,
+
+    // mshr unit: op stream, pin lookup (s2), lock lookup (s3), counts, s4 command
+    // an op that reserves is held while its core lacks a grant entry or response slot, and
+    // the offer may change while ready is low. OP_VREAD takes its set from victim_line.
+    input  logic                                         mshr_op_valid_i,
+    // fill_err is not used here because a failed fill already arrives with its words poisoned
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  svl2_pkg::svl2_mshr_op_t                      mshr_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         mshr_op_ready_o,
+    output logic                     [      SetBits-1:0] pin_set_o,
+    input  logic                     [     Cfg.ways-1:0] pin_ways_i,
+    input  logic                     [     MshrBits-1:0] pin_holder_i,
+    output svl2_pkg::line_addr_t                         lock_line_o,
+    input  logic                                         lock_hit_i,
+    input  logic                     [     MshrBits-1:0] lock_idx_i,
+    input  logic                                         lock_victim_i,
+    // the counts must show every s4 command from the next cycle on; alloc_idx_i and
+    // grant_free_idx_i are used in s4
+    input  logic                     [MshrCountBits-1:0] free_mshr_count_i,
+    input  logic                     [WaitCountBits-1:0] free_wait_count_i,
+    input  logic                     [     MshrBits-1:0] alloc_idx_i,
+    output logic                                         mshr_cmd_valid_o,
+    output svl2_pkg::svl2_mshr_cmd_t                     mshr_cmd_o,
+
+    // snoop unit
+    input  logic                      [Cfg.mshrs-1:0][Cfg.cores-1:0] snp_pending_i,
+    input  logic                      [Cfg.cores-1:0][GrantBits-1:0] grant_free_idx_i,
+    input  logic                      [Cfg.cores-1:0]                ack_free_i,
+    output svl2_pkg::svl2_snoop_cmd_t                                snoop_cmd_o,
+    output logic                                                     grant_wr_valid_o,
+    output logic                      [          1:0]                grant_wr_core_o,
+    output logic                      [GrantBits-1:0]                grant_wr_entry_o,
+    output svl2_pkg::line_addr_t                                     grant_wr_line_o,
+
+    // data unit
+    output logic                                   data_cmd_valid_o,
+    output svl2_pkg::svl2_data_cmd_t               data_cmd_o,
+    input  logic                                   scrub_valid_i,
+    input  logic                     [SetBits-1:0] scrub_set_i,
+    input  logic                     [WayBits-1:0] scrub_way_i,
+    input  svl2_pkg::svl2_line_t                   scrub_line_i,
+    output logic                                   scrub_ready_o,
+
+    // register file and events
+    input  logic                 [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways_i,
+    input  logic                 [Cfg.partitions-1:0]               part_admit_ok_i,
+    output logic                 [Cfg.partitions-1:0][ OccBits-1:0] part_occ_o,
+    output logic                                                    miss_valid_o,
+    output svl2_pkg::part_id_t                                      miss_part_o,
+    output logic                                                    retry_valid_o,
+    output svl2_pkg::part_id_t                                      retry_part_o,
+    output svl2_pkg::requester_t                                    retry_src_o
+);
+
+
+  import svl2_pkg::*;
+
+  localparam int unsigned BankBits = bank_bits(Cfg.banks);
+  localparam int unsigned TagBits = tag_bits(Cfg.pa_bits, Cfg.banks, Cfg.sets);
+  localparam int unsigned PlruBits = Cfg.ways - 1;
+  localparam int unsigned CoreBits = 2;
+  localparam int unsigned PartBits = idx_bits(Cfg.partitions);
+  localparam int unsigned GrantCountBits = $clog2(Cfg.grant_entries + 1);
+  localparam int unsigned RspCountBits = $clog2(Cfg.rsp_slots + 1);
+
+  typedef struct packed {
+    logic [TagBits-1:0]   tag;
+    logic                 valid;
+    logic                 dirty;
+    logic                 excl;
+    logic [Cfg.cores-1:0] pres;
+    part_id_t             part;
+  } way_entry_t;
+
+  typedef struct packed {
+    way_entry_t [Cfg.ways-1:0] ways;
+    logic [PlruBits-1:0]       plru;
+  } tag_row_t;
+
+  typedef struct packed {
+    pipe_kind_e               kind;
+    svl2_bank_req_t           req;
+    logic [SetBits-1:0]       set;
+    logic [MshrBits-1:0]      mshr;
+    logic                     replay;
+    logic                     rsv;
+    logic                     is_core;
+    logic [CoreBits-1:0]      core;
+    logic                     rsv_grant;
+    logic                     rsv_rsp;
+    logic [Cfg.cores-1:0]     snp_keep;
+    logic                     snp_dirty;
+    logic [WayBits-1:0]       way;
+    logic [MaxWbufIdBits-1:0] wbuf;
+  } pipe_op_t;
+
+  typedef struct packed {
+    logic                 rsp_valid;
+    rsp_op_e              rsp_op;
+    logic                 rsp_has_data;
+    logic                 grant;
+    data_kind_e           data_kind;
+    logic                 wr_valid;
+    wr_outcome_e          wr_outcome;
+    logic                 wait_valid;
+    wait_kind_e           wait_kind;
+    logic [MshrBits-1:0]  wait_holder;
+    logic                 alloc;
+    logic                 takeover;
+    logic                 needs_fill;
+    logic                 needs_snoop;
+    snp_op_e              snoop_op;
+    logic [Cfg.cores-1:0] snoop_targets;
+    logic                 victim_valid;
+    logic                 done;
+    logic                 deferred;
+    logic                 replay_done;
+    logic                 upd_en;
+    way_entry_t           upd_entry;
+    logic                 touch;
+    logic                 occ_inc;
+    logic                 occ_dec;
+  } decision_t;
+
+  function automatic logic [SetBits-1:0] set_of(line_addr_t line);
+    return SetBits'(line >> BankBits);
+  endfunction
+
+  function automatic logic [TagBits-1:0] tag_of(line_addr_t line);
+    return TagBits'(line >> (BankBits + SetBits));
+  endfunction
+
+  function automatic line_addr_t make_line(logic [TagBits-1:0] tag, logic [SetBits-1:0] set);
+    line_addr_t line;
+    line = '0;
+    line[BankBits+:SetBits] = set;
+    line[BankBits+SetBits+:TagBits] = tag;
+    if (BankBits > 0) begin
+      line = line | line_addr_t'(Bank);
+    end
+    return line;
+  endfunction
+
+  function automatic logic [Cfg.cores-1:0] core_mask(logic is_core, logic [CoreBits-1:0] core);
+    logic [Cfg.cores-1:0] mask;
+    mask = '0;
+    for (int unsigned c = 0; c < Cfg.cores; c++) begin
+      mask[c] = is_core && (core == CoreBits'(c));
+    end
+    return mask;
+  endfunction
+
+  logic       [GrantCountBits-1:0] grant_cnt_q     [Cfg.cores];
+  logic       [  RspCountBits-1:0] rsp_cnt_q       [Cfg.cores];
+
+  logic                            init_done_q;
+  logic       [       SetBits-1:0] walk_set_q;
+
+  logic                            s2_valid_q;
+  pipe_op_t                        s2_op_q;
+  svl2_line_t                      s2_line_q;
+  logic                            s3_valid_q;
+  pipe_op_t                        s3_op_q;
+  svl2_line_t                      s3_line_q;
+  tag_row_t                        s3_row_q;
+  logic                            s3_hit_q;
+  logic       [       WayBits-1:0] s3_way_q;
+  way_entry_t                      s3_entry_q;
+  logic                            s3_victim_ok_q;
+  logic                            s3_pin_any_q;
+  logic       [      MshrBits-1:0] s3_pin_holder_q;
+  logic                            s4_valid_q;
+  // s4 keeps the whole op, although replay, rsv, the snoop result and the way end in s3
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_op_t                        s4_op_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  svl2_line_t                      s4_line_q;
+  tag_row_t                        s4_row_q;
+  logic       [       WayBits-1:0] s4_way_q;
+  way_entry_t                      s4_entry_q;
+  decision_t                       s4_dec_q;
+
+  // input arbiter, s1
+  pipe_op_t                        mshr_cand;
+  pipe_op_t                        scrub_cand;
+  pipe_op_t                        port_cand;
+  logic                            mshr_credit;
+  logic                            port_credit;
+  logic                            mshr_ok;
+  logic                            scrub_ok;
+  logic                            port_ok;
+  logic                            take_mshr;
+  logic                            take_scrub;
+  logic                            take_port;
+  logic                            s1_valid;
+  pipe_op_t                        s1_op;
+  svl2_line_t                      s1_line;
+
+  function automatic logic set_busy(logic [SetBits-1:0] set);
+    return (s2_valid_q && s2_op_q.set == set) || (s3_valid_q && s3_op_q.set == set) ||
+        (s4_valid_q && s4_op_q.set == set);
+  endfunction
+
+  function automatic logic credit_ok(logic [CoreBits-1:0] core, logic need_grant, logic need_rsp);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned c = 0; c < Cfg.cores; c++) begin
+      if (core == CoreBits'(c)) begin
+        ok = (!need_grant || grant_cnt_q[c] != '0) && (!need_rsp || rsp_cnt_q[c] != '0);
+      end
+    end
+    return ok;
+  endfunction
+
+  always_comb begin
+    logic is_core;
+    logic is_write;
+
+    is_core = (mshr_op_i.req.src < requester_t'(Cfg.cores));
+    mshr_cand = '0;
+    mshr_cand.kind = mshr_op_i.kind;
+    mshr_cand.req = mshr_op_i.req;
+    if (mshr_op_i.kind == OP_VREAD) begin
+      mshr_cand.req.line = mshr_op_i.victim_line;
+    end
+    mshr_cand.set = set_of(mshr_cand.req.line);
+    mshr_cand.mshr = mshr_op_i.mshr[MshrBits-1:0];
+    mshr_cand.replay = mshr_op_i.replay;
+    mshr_cand.rsv = mshr_op_i.rsv;
+    mshr_cand.is_core = is_core;
+    mshr_cand.core = mshr_op_i.req.src[CoreBits-1:0];
+    mshr_cand.rsv_grant = mshr_op_i.rsv && is_core;
+    mshr_cand.rsv_rsp = mshr_op_i.rsv && is_core;
+    mshr_cand.snp_keep = mshr_op_i.snp_keep[Cfg.cores-1:0];
+    mshr_cand.snp_dirty = mshr_op_i.snp_dirty;
+    mshr_cand.way = mshr_op_i.way[WayBits-1:0];
+    mshr_cand.wbuf = mshr_op_i.wbuf;
+
+    scrub_cand = '0;
+    scrub_cand.kind = OP_SCRUB;
+    scrub_cand.req.line = make_line('0, scrub_set_i);
+    scrub_cand.set = scrub_set_i;
+    scrub_cand.way = scrub_way_i;
+
+    is_core = (port_op_i.req.src < requester_t'(Cfg.cores));
+    is_write = (port_op_i.req.op == REQ_WRITE_BACK) || (port_op_i.req.op == REQ_EVICT);
+    port_cand = '0;
+    port_cand.kind = is_write ? OP_WRITE : OP_REQ;
+    port_cand.req = port_op_i.req;
+    port_cand.set = set_of(port_op_i.req.line);
+    port_cand.rsv = is_core;
+    port_cand.is_core = is_core;
+    port_cand.core = port_op_i.req.src[CoreBits-1:0];
+    port_cand.rsv_grant = is_core && !is_write;
+    port_cand.rsv_rsp = is_core;
+  end
+
+  // mshr op, then scrub, then port; an op on a set in s2 to s4 waits
+  assign mshr_credit = credit_ok(mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp);
+  assign port_credit = credit_ok(port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp);
+  assign mshr_ok = init_done_q && mshr_op_valid_i && !set_busy(mshr_cand.set) && mshr_credit;
+  assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
+  assign port_ok = init_done_q && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
+  assign take_mshr = mshr_ok;
+  assign take_scrub = scrub_ok && !mshr_ok;
+  assign take_port = port_ok && !mshr_ok && !scrub_ok;
+  assign mshr_op_ready_o = take_mshr;
+  assign scrub_ready_o = take_scrub;
+  assign port_op_ready_o = take_port;
+  assign s1_valid = take_mshr || take_scrub || take_port;
+
+  always_comb begin
+    if (take_mshr) begin
+      s1_op   = mshr_cand;
+      s1_line = mshr_op_i.line_data;
+    end else if (take_scrub) begin
+      s1_op   = scrub_cand;
+      s1_line = scrub_line_i;
+    end else begin
+      s1_op   = port_cand;
+      s1_line = port_op_i.line_data;
+    end
+  end
+
+  // busy sets
+  always_comb begin
+    busy_set_valid_o = {s4_valid_q, s3_valid_q, s2_valid_q, take_mshr || take_scrub};
+    busy_set_o = '0;
+    busy_set_o[0] = 16'(take_mshr ? mshr_cand.set : scrub_cand.set);
+    busy_set_o[1] = 16'(s2_op_q.set);
+    busy_set_o[2] = 16'(s3_op_q.set);
+    busy_set_o[3] = 16'(s4_op_q.set);
+  end
+
+  // reset walk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      walk_set_q  <= '0;
+    end else if (!init_done_q) begin
+      walk_set_q <= walk_set_q + 1'b1;
+      if (walk_set_q == SetBits'(Cfg.sets - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // tag and directory ram
+  logic     [$bits(tag_row_t)-1:0] ram_rd_data;
+  logic                            ram_wr_en;
+  logic     [         SetBits-1:0] ram_wr_addr;
+  tag_row_t                        ram_wr_row;
+  tag_row_t                        s4_new_row;
+
+  assign ram_wr_en   = !init_done_q || (s4_valid_q && (s4_dec_q.upd_en || s4_dec_q.touch));
+  assign ram_wr_addr = init_done_q ? s4_op_q.set : walk_set_q;
+  assign ram_wr_row  = init_done_q ? s4_new_row : '0;
+
+  svl2_sram_1r1w #(
+      .Depth(Cfg.sets),
+      .Width($bits(tag_row_t))
+  ) u_tag_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (s1_valid),
+      .rd_addr_i(s1_op.set),
+      .rd_data_o(ram_rd_data),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_row)
+  );
+
+  // s2: compare and victim choice
+  tag_row_t                s2_row;
+  logic     [Cfg.ways-1:0] s2_match;
+  logic                    s2_hit;
+  logic     [ WayBits-1:0] s2_hit_way;
+  logic     [Cfg.ways-1:0] s2_valid_ways;
+  logic     [Cfg.ways-1:0] s2_allowed;
+  logic     [ WayBits-1:0] s2_victim;
+  logic                    s2_victim_ok;
+  logic     [ WayBits-1:0] s2_way;
+  logic     [PlruBits-1:0] s4_touch_plru;
+
+  assign s2_row = tag_row_t'(ram_rd_data);
+  assign s2_allowed = part_ways_i[s2_op_q.req.part[PartBits-1:0]];
+  assign pin_set_o = s2_op_q.set;
+
+  always_comb begin
+    s2_hit_way = '0;
+    for (int unsigned w = 0; w < Cfg.ways; w++) begin
+      s2_valid_ways[w] = s2_row.ways[w].valid;
+      s2_match[w] = s2_row.ways[w].valid && s2_row.ways[w].tag == tag_of(s2_op_q.req.line);
+      if (s2_match[w]) begin
+        s2_hit_way = WayBits'(w);
+      end
+    end
+    s2_hit = (s2_match != '0);
+  end
+
+  svl2_repl #(
+      .Cfg(Cfg)
+  ) u_repl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (s2_valid_ways),
+      .plru_i        (s2_row.plru),
+      .allowed_i     (s2_allowed),
+      .pinned_i      (pin_ways_i),
+      .victim_o      (s2_victim),
+      .victim_ok_o   (s2_victim_ok),
+      .touch_plru_i  (s4_row_q.plru),
+      .touch_way_i   (s4_way_q),
+      .touch_plru_o  (s4_touch_plru),
+      .occ_inc_i     (s4_valid_q && s4_dec_q.occ_inc),
+      .occ_inc_part_i(s4_op_q.req.part),
+      .occ_dec_i     (s4_valid_q && s4_dec_q.occ_dec),
+      .occ_dec_part_i(s4_entry_q.part),
+      .part_occ_o    (part_occ_o)
+  );
+
+  // the way that s3 decides on: the op's own way, else the hit way, else the victim
+  always_comb begin
+    unique case (s2_op_q.kind)
+      OP_FILL, OP_VREAD, OP_SCRUB: s2_way = s2_op_q.way;
+      default: s2_way = s2_hit ? s2_hit_way : s2_victim;
+    endcase
+  end
+
+  // s3: lock lookup and decision
+  logic                       s3_mshr_free;
+  logic                       s3_wait_free;
+  logic                       s3_part_ok;
+  logic       [Cfg.cores-1:0] s3_self;
+  way_entry_t                 s3_new_entry;
+  logic                       s3_upd_install;
+  logic                       s3_upd_valid;
+  logic                       s3_upd_dirty;
+  logic                       s3_upd_excl;
+  logic       [Cfg.cores-1:0] s3_upd_pres;
+  decision_t                  s3_dec;
+
+  assign lock_line_o = s3_op_q.req.line;
+  assign s3_self = core_mask(s3_op_q.is_core, s3_op_q.core);
+  assign s3_part_ok = part_admit_ok_i[s3_op_q.req.part[PartBits-1:0]];
+
+  // s4 takes an mshr or a wait entry this cycle that the registered counts do not show yet
+  assign s3_mshr_free = free_mshr_count_i > MshrCountBits'(s4_valid_q && s4_dec_q.alloc);
+  assign s3_wait_free = free_wait_count_i > WaitCountBits'(s4_valid_q && s4_dec_q.wait_valid);
+
+  svl2_tagpipe_decide #(
+      .Cfg(Cfg)
+  ) u_decide (
+      .kind_i         (s3_op_q.kind),
+      .req_op_i       (s3_op_q.req.op),
+      .self_i         (s3_self),
+      .replay_i       (s3_op_q.replay),
+      .rsv_i          (s3_op_q.rsv),
+      .mshr_i         (s3_op_q.mshr),
+      .snp_keep_i     (s3_op_q.snp_keep),
+      .snp_dirty_i    (s3_op_q.snp_dirty),
+      .hit_i          (s3_hit_q),
+      .way_valid_i    (s3_entry_q.valid),
+      .way_dirty_i    (s3_entry_q.dirty),
+      .way_excl_i     (s3_entry_q.excl),
+      .way_pres_i     (s3_entry_q.pres),
+      .victim_ok_i    (s3_victim_ok_q),
+      .pin_any_i      (s3_pin_any_q),
+      .pin_holder_i   (s3_pin_holder_q),
+      .lock_hit_i     (lock_hit_i),
+      .lock_idx_i     (lock_idx_i),
+      .lock_victim_i  (lock_victim_i),
+      .snp_pending_i  (snp_pending_i),
+      .mshr_free_i    (s3_mshr_free),
+      .wait_free_i    (s3_wait_free),
+      .part_ok_i      (s3_part_ok),
+      .rsp_valid_o    (s3_dec.rsp_valid),
+      .rsp_op_o       (s3_dec.rsp_op),
+      .rsp_has_data_o (s3_dec.rsp_has_data),
+      .grant_o        (s3_dec.grant),
+      .data_kind_o    (s3_dec.data_kind),
+      .wr_valid_o     (s3_dec.wr_valid),
+      .wr_outcome_o   (s3_dec.wr_outcome),
+      .wait_valid_o   (s3_dec.wait_valid),
+      .wait_kind_o    (s3_dec.wait_kind),
+      .wait_holder_o  (s3_dec.wait_holder),
+      .alloc_o        (s3_dec.alloc),
+      .takeover_o     (s3_dec.takeover),
+      .needs_fill_o   (s3_dec.needs_fill),
+      .needs_snoop_o  (s3_dec.needs_snoop),
+      .snoop_op_o     (s3_dec.snoop_op),
+      .snoop_targets_o(s3_dec.snoop_targets),
+      .victim_valid_o (s3_dec.victim_valid),
+      .done_o         (s3_dec.done),
+      .deferred_o     (s3_dec.deferred),
+      .replay_done_o  (s3_dec.replay_done),
+      .upd_en_o       (s3_dec.upd_en),
+      .upd_install_o  (s3_upd_install),
+      .upd_valid_o    (s3_upd_valid),
+      .upd_dirty_o    (s3_upd_dirty),
+      .upd_excl_o     (s3_upd_excl),
+      .upd_pres_o     (s3_upd_pres),
+      .touch_o        (s3_dec.touch),
+      .occ_inc_o      (s3_dec.occ_inc),
+      .occ_dec_o      (s3_dec.occ_dec)
+  );
+
+  always_comb begin
+    s3_new_entry = s3_entry_q;
+    s3_new_entry.valid = s3_upd_valid;
+    s3_new_entry.dirty = s3_upd_dirty;
+    s3_new_entry.excl = s3_upd_excl;
+    s3_new_entry.pres = s3_upd_pres;
+    if (s3_upd_install) begin
+      s3_new_entry.tag  = tag_of(s3_op_q.req.line);
+      s3_new_entry.part = s3_op_q.req.part;
+    end
+    s3_dec.upd_entry = s3_new_entry;
+  end
+
+  // pipe registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s2_op_q <= '0;
+      s3_op_q <= '0;
+      s4_op_q <= '0;
+      s3_hit_q <= 1'b0;
+      s3_way_q <= '0;
+      s3_entry_q <= '0;
+      s3_victim_ok_q <= 1'b0;
+      s3_pin_any_q <= 1'b0;
+      s3_pin_holder_q <= '0;
+      s4_way_q <= '0;
+      s4_entry_q <= '0;
+      s4_dec_q <= '0;
+    end else begin
+      s2_valid_q <= s1_valid;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      if (s1_valid) begin
+        s2_op_q <= s1_op;
+      end
+      if (s2_valid_q) begin
+        s3_op_q <= s2_op_q;
+        s3_hit_q <= s2_hit;
+        s3_way_q <= s2_way;
+        s3_entry_q <= s2_row.ways[s2_way];
+        s3_victim_ok_q <= s2_victim_ok;
+        s3_pin_any_q <= (pin_ways_i != '0);
+        s3_pin_holder_q <= pin_holder_i;
+      end
+      if (s3_valid_q) begin
+        s4_op_q <= s3_op_q;
+        s4_way_q <= s3_way_q;
+        s4_entry_q <= s3_entry_q;
+        s4_dec_q <= s3_dec;
+      end
+    end
+  end
+
+  // rows and line data are payload
+  always_ff @(posedge clk_i) begin
+    if (s1_valid) begin
+      s2_line_q <= s1_line;
+    end
+    if (s2_valid_q) begin
+      s3_line_q <= s2_line_q;
+      s3_row_q  <= s2_row;
+    end
+    if (s3_valid_q) begin
+      s4_line_q <= s3_line_q;
+      s4_row_q  <= s3_row_q;
+    end
+  end
+
+  // s4: row write
+  always_comb begin
+    s4_new_row = s4_row_q;
+    if (s4_dec_q.upd_en) begin
+      s4_new_row.ways[s4_way_q] = s4_dec_q.upd_entry;
+    end
+    if (s4_dec_q.touch) begin
+      s4_new_row.plru = s4_touch_plru;
+    end
+  end
+
+  // s4: commands
+  logic       [ MshrBits-1:0] s4_mshr;
+  logic       [Cfg.cores-1:0] s4_victim_targets;
+  line_addr_t                 s4_line;
+  line_addr_t                 s4_victim_line;
+
+  assign s4_mshr = s4_dec_q.alloc ? alloc_idx_i : s4_op_q.mshr;
+  assign s4_victim_targets = s4_dec_q.victim_valid ? s4_entry_q.pres : '0;
+  assign s4_victim_line = make_line(s4_entry_q.tag, s4_op_q.set);
+  assign s4_line = (s4_op_q.kind == OP_SCRUB) ? s4_victim_line : s4_op_q.req.line;
+
+  always_comb begin
+    mshr_cmd_valid_o = s4_valid_q && (s4_dec_q.alloc || s4_dec_q.takeover || s4_dec_q.wait_valid ||
+        s4_dec_q.done || s4_dec_q.deferred || s4_dec_q.replay_done);
+    mshr_cmd_o = '0;
+    mshr_cmd_o.alloc = s4_dec_q.alloc;
+    mshr_cmd_o.takeover = s4_dec_q.takeover;
+    mshr_cmd_o.mshr = MaxMshrIdBits'(s4_mshr);
+    mshr_cmd_o.req = s4_op_q.req;
+    mshr_cmd_o.way = 16'(s4_way_q);
+    mshr_cmd_o.needs_fill = s4_dec_q.needs_fill;
+    mshr_cmd_o.needs_snoop = s4_dec_q.needs_snoop;
+    mshr_cmd_o.victim_valid = s4_dec_q.victim_valid;
+    mshr_cmd_o.victim_line = s4_victim_line;
+    mshr_cmd_o.victim_part = s4_entry_q.part;
+    mshr_cmd_o.victim_needs_wbuf = s4_entry_q.dirty || s4_entry_q.excl;
+    mshr_cmd_o.victim_dirty = s4_entry_q.dirty;
+    mshr_cmd_o.victim_needs_snoop = (s4_entry_q.pres != '0);
+    mshr_cmd_o.victim_pres = MaxCores'(s4_entry_q.pres);
+    mshr_cmd_o.victim_excl = s4_entry_q.excl;
+    if (!s4_dec_q.victim_valid) begin
+      mshr_cmd_o.victim_line = '0;
+      mshr_cmd_o.victim_part = '0;
+      mshr_cmd_o.victim_needs_wbuf = 1'b0;
+      mshr_cmd_o.victim_dirty = 1'b0;
+      mshr_cmd_o.victim_needs_snoop = 1'b0;
+      mshr_cmd_o.victim_pres = '0;
+      mshr_cmd_o.victim_excl = 1'b0;
+    end
+    mshr_cmd_o.wait_valid = s4_dec_q.wait_valid;
+    mshr_cmd_o.wait_kind = s4_dec_q.wait_kind;
+    mshr_cmd_o.wait_holder = MaxMshrIdBits'(s4_dec_q.wait_holder);
+    mshr_cmd_o.done = s4_dec_q.done;
+    mshr_cmd_o.deferred = s4_dec_q.deferred;
+    mshr_cmd_o.replay_done = s4_dec_q.replay_done;
+    mshr_cmd_o.kind = s4_op_q.kind;
+  end
+
+  always_comb begin
+    snoop_cmd_o = '0;
+    snoop_cmd_o.valid = s4_valid_q && ((s4_dec_q.needs_snoop && s4_dec_q.snoop_targets != '0) ||
+        s4_victim_targets != '0);
+    snoop_cmd_o.mshr = MaxMshrIdBits'(s4_mshr);
+    snoop_cmd_o.line = s4_op_q.req.line;
+    snoop_cmd_o.op = s4_dec_q.snoop_op;
+    snoop_cmd_o.targets = MaxCores'(s4_dec_q.needs_snoop ? s4_dec_q.snoop_targets : '0);
+    snoop_cmd_o.victim_valid = (s4_victim_targets != '0);
+    snoop_cmd_o.victim_line = (s4_victim_targets != '0) ? s4_victim_line : '0;
+    snoop_cmd_o.victim_targets = MaxCores'(s4_victim_targets);
+  end
+
+  // grant entry: the snoop unit's lowest free entry, which the reservation guarantees
+  logic [GrantBits-1:0] s4_grant_entry;
+
+  always_comb begin
+    s4_grant_entry = '0;
+    for (int unsigned c = 0; c < Cfg.cores; c++) begin
+      if (s4_op_q.core == CoreBits'(c)) begin
+        s4_grant_entry = grant_free_idx_i[c];
+      end
+    end
+  end
+
+  assign grant_wr_valid_o = s4_valid_q && s4_dec_q.grant && s4_op_q.is_core;
+  assign grant_wr_core_o  = s4_op_q.core;
+  assign grant_wr_entry_o = s4_grant_entry;
+  assign grant_wr_line_o  = s4_op_q.req.line;
+
+  always_comb begin
+    data_cmd_valid_o = s4_valid_q && (s4_dec_q.data_kind != DATA_NONE || s4_dec_q.rsp_valid);
+    data_cmd_o = '0;
+    data_cmd_o.kind = s4_dec_q.data_kind;
+    data_cmd_o.set = 16'(s4_op_q.set);
+    data_cmd_o.way = 16'(s4_way_q);
+    data_cmd_o.line = s4_line;
+    data_cmd_o.wdata = s4_line_q;
+    data_cmd_o.rsp_valid = s4_dec_q.rsp_valid;
+    data_cmd_o.rsp_dest = s4_op_q.req.src;
+    data_cmd_o.rsp.op = s4_dec_q.rsp_op;
+    data_cmd_o.rsp.txn = s4_op_q.req.txn;
+    data_cmd_o.rsp.grant.bank = 1'(Bank);
+    data_cmd_o.rsp.grant.entry = MaxGrantIdBits'(s4_grant_entry);
+    data_cmd_o.rsp.part = s4_op_q.req.part;
+    data_cmd_o.rsp.has_data = s4_dec_q.rsp_has_data;
+    data_cmd_o.wbuf_valid = (s4_op_q.kind == OP_VREAD);
+    data_cmd_o.wbuf = s4_op_q.wbuf;
+  end
+
+  assign wr_outcome_valid_o = s4_valid_q && s4_dec_q.wr_valid;
+  assign wr_outcome_o = s4_dec_q.wr_outcome;
+  assign wr_outcome_core_o = s4_op_q.core;
+
+  assign miss_valid_o = s4_valid_q && (s4_dec_q.alloc || s4_dec_q.takeover) && s4_dec_q.needs_fill;
+  assign miss_part_o = s4_op_q.req.part;
+  assign retry_valid_o = s4_valid_q && s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY;
+  assign retry_part_o = s4_op_q.req.part;
+  assign retry_src_o = s4_op_q.req.src;
+
+  // grant entry and response slot counters
+  logic [Cfg.cores-1:0] s1_rsv_grant;
+  logic [Cfg.cores-1:0] s1_rsv_rsp;
+  logic [Cfg.cores-1:0] s4_rel_grant;
+  logic [Cfg.cores-1:0] s4_rel_rsp;
+
+  always_comb begin
+    logic [Cfg.cores-1:0] s1_self;
+    logic [Cfg.cores-1:0] s4_self;
+    s1_self = core_mask(s1_op.is_core, s1_op.core);
+    s4_self = core_mask(s4_op_q.is_core, s4_op_q.core);
+    s1_rsv_grant = (s1_valid && s1_op.rsv_grant) ? s1_self : '0;
+    s1_rsv_rsp = (s1_valid && s1_op.rsv_rsp) ? s1_self : '0;
+    s4_rel_grant = (s4_valid_q && s4_op_q.rsv_grant && !s4_dec_q.grant) ? s4_self : '0;
+    s4_rel_rsp = (s4_valid_q && s4_op_q.rsv_rsp && !s4_dec_q.rsp_valid) ? s4_self : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < Cfg.cores; c++) begin
+        grant_cnt_q[c] <= GrantCountBits'(Cfg.grant_entries);
+        rsp_cnt_q[c]   <= RspCountBits'(Cfg.rsp_slots);
+      end
+    end else begin
+      for (int unsigned c = 0; c < Cfg.cores; c++) begin
+        grant_cnt_q[c] <= grant_cnt_q[c] - GrantCountBits'(s1_rsv_grant[c]) +
+            GrantCountBits'(s4_rel_grant[c]) + GrantCountBits'(ack_free_i[c]);
+        rsp_cnt_q[c] <= rsp_cnt_q[c] - RspCountBits'(s1_rsv_rsp[c]) +
+            RspCountBits'(s4_rel_rsp[c]) + RspCountBits'(rsp_pop_i[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < Cfg.cores; c++) begin
+      grant_ok_o[c] = (grant_cnt_q[c] != '0);
+      rsp_ok_o[c]   = (rsp_cnt_q[c] != '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [Cfg.cores-1:0] s4_self_a;
+  assign s4_self_a = core_mask(s4_op_q.is_core, s4_op_q.core);
+
+  no_op_before_init_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !s1_valid);
+  one_op_per_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s2_valid_q && s3_valid_q && s2_op_q.set == s3_op_q.set) &&
+      !(s2_valid_q && s4_valid_q && s2_op_q.set == s4_op_q.set) &&
+      !(s3_valid_q && s4_valid_q && s3_op_q.set == s4_op_q.set));
+  grant_has_reservation_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> s4_op_q.rsv_grant && s4_op_q.rsv_rsp);
+  rsp_has_reservation_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_dec_q.rsp_valid && s4_op_q.is_core |-> s4_op_q.rsv_rsp);
+  alloc_has_free_mshr_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_dec_q.alloc |-> free_mshr_count_i != '0);
+  wait_has_free_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_dec_q.wait_valid |-> free_wait_count_i != '0);
+  fill_way_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_op_q.kind == OP_FILL |-> !s4_entry_q.valid);
+  completion_hits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && (s3_op_q.kind == OP_SNPDONE || s3_op_q.kind == OP_GRANT) |-> s3_hit_q);
+  grant_pass_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && (s3_op_q.kind == OP_GRANT || (s3_op_q.kind == OP_REQ && s3_op_q.replay))
+      |-> s3_op_q.rsv);
+  exclusive_single_owner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_dec_q.upd_en && s4_dec_q.upd_entry.valid && s4_dec_q.upd_entry.excl
+      |-> $onehot(
+      s4_dec_q.upd_entry.pres
+  ));
+  grant_writes_own_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> (s4_dec_q.upd_entry.pres & s4_self_a) != '0);
+  for (genvar c = 0; c < Cfg.cores; c++) begin : gen_counter_a
+    logic [GrantCountBits+1:0] grant_next_wide;
+    logic [  RspCountBits+1:0] rsp_next_wide;
+    assign grant_next_wide = (GrantCountBits + 2)'(grant_cnt_q[c]) +
+        (GrantCountBits + 2)'(s4_rel_grant[c]) + (GrantCountBits + 2)'(ack_free_i[c]);
+    assign rsp_next_wide = (RspCountBits + 2)'(rsp_cnt_q[c]) +
+        (RspCountBits + 2)'(s4_rel_rsp[c]) + (RspCountBits + 2)'(rsp_pop_i[c]);
+    grant_cnt_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant_next_wide <= (GrantCountBits + 2)'(Cfg.grant_entries) +
+        (GrantCountBits + 2)'(s1_rsv_grant[c]));
+    rsp_cnt_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsp_next_wide <= (RspCountBits + 2)'(Cfg.rsp_slots) + (RspCountBits + 2)'(s1_rsv_rsp[c]));
+    grant_reserve_ok_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        s1_rsv_grant[c] |-> grant_cnt_q[c] != '0);
+    rsp_reserve_ok_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rsv_rsp[c] |-> rsp_cnt_q[c] != '0);
+  end
+`endif
+
+endmodule
