@@ -164,8 +164,10 @@ package svl2_pkg;
       io_enable: 0
   };
 
-  // shipped build selected by the file list
-`ifdef SVL2_IO
+  // build selected by the file list or the layout flow
+`ifdef SVL2_PNR
+  localparam svl2_cfg_t CfgDefault = CfgPnr;
+`elsif SVL2_IO
   localparam svl2_cfg_t CfgDefault = CfgFullIo;
 `else
   localparam svl2_cfg_t CfgDefault = CfgFull;
@@ -270,15 +272,16 @@ package svl2_pkg;
   typedef struct packed {grant_id_t grant;} svl2_ack_t;
 
   // internal: tag pipe operation kinds
-  typedef enum logic [2:0] {
-    OP_REQ = 3'd0,
-    OP_WRITE = 3'd1,
-    OP_FILL = 3'd2,
-    OP_SNPDONE = 3'd3,
-    OP_GRANT = 3'd4,
-    OP_VREAD = 3'd5,
-    OP_SCRUB = 3'd6,
-    OP_CMO = 3'd7
+  typedef enum logic [3:0] {
+    OP_REQ = 4'd0,
+    OP_WRITE = 4'd1,
+    OP_FILL = 4'd2,
+    OP_SNPDONE = 4'd3,
+    OP_GRANT = 4'd4,
+    OP_VREAD = 4'd5,
+    OP_SCRUB = 4'd6,
+    OP_CMO = 4'd7,
+    OP_CREDIT = 4'd8
   } pipe_kind_e;
 
   // a whole request as the port hands it to a bank, and as the wait pool keeps it
@@ -313,6 +316,9 @@ package svl2_pkg;
     logic [MaxCores-1:0] snp_keep;
     logic snp_dirty;
     svl2_line_t line_data;
+    logic [15:0] way;
+    logic [MaxWbufIdBits-1:0] wbuf;
+    line_addr_t victim_line;
   } svl2_mshr_op_t;
 
   // tag pipe S4 to the mshr unit
@@ -336,12 +342,15 @@ package svl2_pkg;
     logic victim_needs_wbuf;
     logic victim_dirty;
     logic victim_needs_snoop;
+    logic [MaxCores-1:0] victim_pres;
+    logic victim_excl;
     logic wait_valid;
     wait_kind_e wait_kind;
     logic [MaxMshrIdBits-1:0] wait_holder;
     logic done;
     logic deferred;
     logic replay_done;
+    pipe_kind_e kind;
   } svl2_mshr_cmd_t;
 
   // tag pipe S4 to the snoop unit
@@ -416,5 +425,23 @@ package svl2_pkg;
 
   // a poisoned 64-bit word is stored with its check bits inverted, syndrome 8'hff
   localparam logic [7:0] PoisonSyndrome = 8'hff;
+
+  // (72,64) hsiao code: data bit i is covered by the check bits set in SecdedColumns[i]. Columns
+  // 0-55 are every weight-3 byte in increasing order, 56-63 the rotations of 8'h1f, so each check
+  // bit covers 26 data bits.
+  localparam int unsigned SecdedDataBits = 64;
+  localparam int unsigned SecdedCheckBits = 8;
+  // verilog_format: off
+  localparam logic [SecdedCheckBits-1:0] SecdedColumns[SecdedDataBits] = '{
+      8'h07, 8'h0b, 8'h0d, 8'h0e, 8'h13, 8'h15, 8'h16, 8'h19,
+      8'h1a, 8'h1c, 8'h23, 8'h25, 8'h26, 8'h29, 8'h2a, 8'h2c,
+      8'h31, 8'h32, 8'h34, 8'h38, 8'h43, 8'h45, 8'h46, 8'h49,
+      8'h4a, 8'h4c, 8'h51, 8'h52, 8'h54, 8'h58, 8'h61, 8'h62,
+      8'h64, 8'h68, 8'h70, 8'h83, 8'h85, 8'h86, 8'h89, 8'h8a,
+      8'h8c, 8'h91, 8'h92, 8'h94, 8'h98, 8'ha1, 8'ha2, 8'ha4,
+      8'ha8, 8'hb0, 8'hc1, 8'hc2, 8'hc4, 8'hc8, 8'hd0, 8'he0,
+      8'h1f, 8'h3e, 8'h7c, 8'hf8, 8'hf1, 8'he3, 8'hc7, 8'h8f
+  };
+  // verilog_format: on
 
 endpackage
