@@ -2,6 +2,7 @@ VARIANT ?= cpu
 BUILD ?= build
 JOBS ?= 2
 SEEDS ?=
+MUTANT_JOBS ?= 4
 
 RTL_LIST_cpu := rtl/svl2_cpu.f
 RTL_LIST_io := rtl/svl2_io.f
@@ -29,21 +30,21 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for v in $(VARIANTS); do \
 	  echo "lint verilator $$v"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_LIST_$$v) \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/svl2_$$v.f \
 	    --top-module svl2_top -Mdir $(BUILD)/lint/$$v || exit 1; \
 	done
 
 lint-slang:
 	@for v in $(VARIANTS); do \
 	  echo "lint slang $$v"; \
-	  $(SLANG) -q -f $(RTL_LIST_$$v) --top svl2_top || exit 1; \
+	  $(SLANG) -q -f rtl/svl2_$$v.f --top svl2_top || exit 1; \
 	done
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for v in $(VARIANTS); do \
 	  echo "elab yosys $$v"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$v.log -c syn/elab.tcl -- $(RTL_LIST_$$v) || exit 1; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$v.log -c syn/elab.tcl -- rtl/svl2_$$v.f || exit 1; \
 	done
 
 test:
@@ -51,6 +52,9 @@ test:
 
 unit:
 	@true
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard model/model.mk)

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Apply each planted fault of the mutant table to a copy of the tree and run its test.
+
+A mutant is killed when its test fails, a testbench watchdog included. A mutant
+whose copy does not build, or whose test runs past the wall-clock limit, is not
+killed. Every mutant uses the same copy path, so ccache reuses the objects of the
+modules it does not touch.
+"""
+
+import argparse
+import os
+import queue
+import threading
+import pathlib
+import shutil
+import subprocess
+import sys
+import time
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+
+
+def read_table(path):
+    rows = []
+    lines = path.read_text().splitlines()
+    header = lines[0].split("\t")
+    for line in lines[1:]:
+        if line.strip():
+            rows.append(dict(zip(header, line.split("\t"))))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.split("\t", 1)
+                waivers[ident] = reason
+    return waivers
+
+
+def apply(row, work):
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    candidates = [number] if lines[number].strip() == row["old"] else [
+        i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(candidates) != 1:
+        return False
+    index = candidates[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def copy_tree(work):
+    if work.exists():
+        for item in work.iterdir():
+            if item.name != "build":
+                if item.is_dir():
+                    shutil.rmtree(item)
+                else:
+                    item.unlink()
+    work.mkdir(parents=True, exist_ok=True)
+    for item in REPO.iterdir():
+        if item.name in (".git", "build"):
+            continue
+        target = work / item.name
+        if item.is_dir():
+            shutil.copytree(item, target)
+        else:
+            shutil.copy2(item, target)
+
+
+def tool_env(work):
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_BASEDIR"] = str(work)
+        env["CCACHE_NOHASHDIR"] = "1"
+    return env
+
+
+def builds(work, log):
+    cmd = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-f", "rtl/svl2_cpu.f", "--top-module", "svl2_top", "-Mdir", "build/mutant_lint"]
+    result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                            env=tool_env(work))
+    return result.returncode == 0
+
+
+def run_test(test, work, log, timeout):
+    if test.startswith("make:"):
+        cmd = ["make", *test[len("make:"):].split(), "BUILD=build", "JOBS=2"]
+    else:
+        name = test.split(":", 1)[1]
+        cmd = [sys.executable, "dv/run_tests.py", "--build", "build/dv", "--filter", f"^{name}$",
+               "--jobs", "2"]
+    try:
+        result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                timeout=timeout, env=tool_env(work))
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--units", default="dv/mutants/enabled.txt",
+                        help="units whose rows run; one file stem prefix a line")
+    parser.add_argument("--work", default="build/mutant_work")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--ids", nargs="*")
+    args = parser.parse_args()
+
+    rows = read_table(REPO / args.table)
+    waivers = read_waivers(REPO / args.waivers)
+    enabled = [line.strip() for line in (REPO / args.units).read_text().splitlines()
+               if line.strip() and not line.startswith("#")]
+    logs = REPO / "build" / "mutant_logs"
+    logs.mkdir(parents=True, exist_ok=True)
+
+    selected = []
+    for row in rows:
+        stem = pathlib.Path(row["file"]).stem
+        if args.ids:
+            if row["id"] in args.ids:
+                selected.append(row)
+        elif any(stem.startswith(unit) for unit in enabled):
+            selected.append(row)
+
+    pending = queue.Queue()
+    for row in selected:
+        pending.put(row)
+    outcomes = {}
+    lock = threading.Lock()
+
+    def worker(slot):
+        work = (REPO / args.work / str(slot)).resolve()
+        while True:
+            try:
+                row = pending.get_nowait()
+            except queue.Empty:
+                return
+            start = time.time()
+            copy_tree(work)
+            with open(logs / f"{row['id']}.log", "w") as log:
+                if not apply(row, work):
+                    outcome = "gone"
+                elif not builds(work, log):
+                    outcome = "no build"
+                else:
+                    outcome = run_test(row["test"], work, log, args.timeout)
+            if outcome == "survived" and row["id"] in waivers:
+                outcome = "waived"
+            with lock:
+                outcomes[row["id"]] = outcome
+                print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: {outcome} "
+                      f"({time.time() - start:.0f} s)", flush=True)
+
+    threads = [threading.Thread(target=worker, args=(slot,)) for slot in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    counts = {"killed": 0, "survived": 0, "waived": 0, "no build": 0, "timeout": 0, "gone": 0}
+    for outcome in outcomes.values():
+        counts[outcome] += 1
+    print(", ".join(f"{count} {name}" for name, count in counts.items()))
+    # a row that does not build or whose line is gone leaves the table; it is reported here
+    failed = counts["survived"] + counts["timeout"]
+    print(f"mutants: {counts['killed'] + counts['waived']} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
