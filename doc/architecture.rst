@@ -1,0 +1,588 @@
+Saverne-L2 Architecture Reference
+=================================
+
+Saverne-L2 is built around two bank pipelines. Each bank owns the lines whose line address bit
+0 selects it, and its tag pipe reads and writes the tag and directory row of one set per cycle.
+Around the pipe sit the bank's MSHRs, snoop unit, replacement unit and data unit. One port unit
+links the cores to both banks, one memory unit drives the AXI4 master, and one register unit
+holds the APB registers and the maintenance sequencer. All of it runs on ``clk_i`` at 333 MHz
+with the active-low asynchronous reset ``rst_ni``.
+
+Every size and every rule seen at the ports is given in the Saverne-L2 Interface Specification.
+This document describes how the block meets it.
+
+::
+
+        core links 0..3                     io slave (io build)
+              |                                     |
+   +----------+-------------------------------------+-----------+
+   |                          svl2_port                          |
+   +---------------+-------------------------------+-------------+
+                   |                               |
+   +---------------+---------------+   +-----------+---------------+
+   | svl2_bank 0                   |   | svl2_bank 1               |
+   | svl2_tagpipe   svl2_repl      |   | svl2_tagpipe   svl2_repl  |      APB, irq_o
+   | svl2_mshr      svl2_snoop     |   | svl2_mshr      svl2_snoop |          |
+   | svl2_data                     |   | svl2_data                 |      svl2_csr
+   +---------------+---------------+   +-----------+---------------+
+                   |                               |
+   +---------------+-------------------------------+-------------+
+   |                          svl2_mem                           |
+   +------------------------------+------------------------------+
+                                  |
+                          AXI4 memory master
+
+Units
+-----
+
+.. list-table:: Units and instances
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Unit
+     - Instances
+     - Contents
+   * - ``svl2_port``
+     - one
+     - A link per core (``svl2_port_link``) with REQ queues and credit counters, an input
+       arbiter per bank (``svl2_port_bank_arb``), the RSP and SNP merge per core, the SNPRSP
+       and ACK buffers, and the io bridge in the io build
+   * - ``svl2_bank``
+     - per bank
+     - Wrapper of the five units below
+   * - ``svl2_tagpipe``
+     - per bank
+     - Tag and directory RAM, input arbiter, stages S1 to S4 with the decision logic
+       (``svl2_tagpipe_decide``), grant-entry and response-slot counters, reset walk
+   * - ``svl2_repl``
+     - per bank
+     - Victim choice by tree PLRU within the way mask and the pins, occupancy counts
+   * - ``svl2_mshr``
+     - per bank
+     - MSHRs, line locks and pins, wait pool (``svl2_wait_pool``), quotas, retry counters and
+       credit arbiter
+   * - ``svl2_snoop``
+     - per bank
+     - Snoop state per MSHR, snoop issue, response collection, grant tables
+   * - ``svl2_data``
+     - per bank
+     - Data RAM, SECDED encode and decode, response slots, scrub queue
+   * - ``svl2_mem``
+     - one
+     - Read issue and fill return (``svl2_mem_rd``), write-back buffers with the pending-write
+       and failed-write tables (``svl2_mem_wbuf``), token buckets
+   * - ``svl2_csr``
+     - one
+     - APB registers, counters, error status and interrupt, maintenance sequencer
+
+The common parts are ``svl2_fifo``, ``svl2_rr_arb``, the RAM wrappers ``svl2_sram_sp`` and
+``svl2_sram_1r1w``, and ``svl2_secded_enc`` and ``svl2_secded_dec``. Every module takes the
+configuration struct ``Cfg`` and, where it carries a message, the message type as a type
+parameter. The file lists ``rtl/svl2_cpu.f`` and ``rtl/svl2_io.f`` select the build through
+``svl2_pkg::CfgDefault``.
+
+Port unit
+---------
+
+Each core link decodes REQ flits and resolves the request's partition from its override or
+PORT_PART. Read-class requests go into a FIFO per bank of ``rd_req_slots`` entries. Write-class
+requests are collected whole, with the WriteBack's two beats, in ``wr_req_slots`` line slots per
+core and queued per bank. A read credit is returned when the bank takes the request, and a
+write credit when the bank reports the write done. Only the head write of a core in each bank is
+in flight. A bank that parks it (``WR_PARK``) leaves it at the head, and the link offers it
+again after the bank's ``snprsp_seen`` pulse for that core. The link keeps the count of RSP and
+SNP credits that the L1 has given, in 4-bit counters.
+
+Each bank has its own input arbiter over the heads of the cores' queues. A head is eligible
+when its set is not among the bank's busy sets (the sets in S1 to S4) and the bank reports
+``grant_ok`` and ``rsp_ok`` for the core, or only ``rsp_ok`` for a write. The arbiter takes a
+head that has waited more than 32 cycles first, oldest first, then a write before a read, and
+otherwise uses weighted round-robin with a budget of PORT_WEIGHT turns per core and round. Its
+choice is registered and offered to the bank in the next cycle, so a request spends two cycles
+in the port (flit register and arbitration register) before S1.
+
+Responses and snoops leave each bank through per-core queues. For each core the port picks
+between the two banks' heads round-robin, a whole message at a time, and sends one or two beats
+against the core's RSP or SNP credits. It sets the RSP ``bank`` field from the bank it took the
+message from. Snoop responses are buffered whole, ``snprsp_slots`` per core, and passed to their
+bank one per cycle per bank, round-robin over cores. ACKs are buffered, ``ack_slots`` per core,
+and routed by the bank bit of the grant ID. A bank accepts a snoop response and an ACK in every
+cycle.
+
+Tag pipe
+--------
+
+Each bank's pipe starts at most one operation per cycle and never stalls past S1.
+
+Input arbiter
+~~~~~~~~~~~~~
+
+The candidates, in priority order, are:
+
+1. an MSHR pass from ``svl2_mshr`` (fill, snoop completion, grant, victim read or replay),
+2. a maintenance step from ``svl2_csr``, at most one in eight cycles,
+3. a scrub from ``svl2_data``,
+4. the port's request.
+
+A candidate whose set is held by an operation in S1 to S4 is skipped, because the tag RAM has no
+bypass. When an operation that may grant enters S1 it reserves a grant entry and a response slot
+of its core. The pipe keeps a counter of each per core. A grant-entry counter starts at
+``grant_entries`` and regains an entry on each ACK, and a response-slot counter starts at
+``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation
+that the operation did not use. ``grant_ok`` and ``rsp_ok`` are the counters' non-zero flags.
+Reservations are never held across a miss. A fill whose requester has no free entry or slot
+goes through with no reservation, installs the line and leaves the grant to a later grant pass.
+Operations that are not for a core (io bridge and maintenance) reserve nothing.
+
+Stages
+~~~~~~
+
+.. list-table:: Tag pipe stages
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S1
+     - Read of the set's row from the tag and directory RAM
+   * - S2
+     - Tag compare and hit way, directory decode, pin lookup of the set and victim choice by
+       ``svl2_repl``
+   * - S3
+     - Lock lookup against the MSHRs, pending snoops of the lock holder, admission (MSHR, wait
+       entry, quota, token) and the decision
+   * - S4
+     - Row write, data command, MSHR command, snoop command, grant-table write, response, write
+       outcome to the port and counter updates
+
+Every operation reads the whole row in S1 and writes it whole in S4, so the RAM needs no write
+mask. Two bypasses exist inside the pipe. S3 counts every pooled resource that S4 takes or frees
+in the same cycle (MSHRs, wait entries, tokens and credit reservations), so two operations never
+both take the last one. A waiter that S4 enqueues on a lock that has released since its S3 check
+is replayed at once.
+
+For timing, S3 does one compare per admission test. The admission inputs (each partition's
+below-minimum and below-ceiling flags, the sum of unused minimums of the other partitions and
+the free count) are registers that move by one step on each allocation and release. After a
+PART_MSHR write they are recomputed while admission pauses for a few cycles.
+
+Tag row
+~~~~~~~
+
+The RAM holds one row per set with every way and the PLRU bits of the set.
+
+.. list-table:: Tag row
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Field
+     - Full
+     - Pnr
+     - Small
+     - Formal
+     - Per
+   * - Tag
+     - 24
+     - 26
+     - 31
+     - 9
+     - way
+   * - Valid, dirty, exclusive
+     - 3
+     - 3
+     - 3
+     - 3
+     - way
+   * - Presence, one bit per core
+     - 4
+     - 4
+     - 4
+     - 2
+     - way
+   * - Allocating partition
+     - 3
+     - 3
+     - 3
+     - 3
+     - way
+   * - Bits per way
+     - 34
+     - 36
+     - 41
+     - 17
+     - way
+   * - PLRU bits
+     - 15
+     - 7
+     - 3
+     - 1
+     - set
+   * - Row
+     - 559
+     - 295
+     - 167
+     - 35
+     - set
+
+Dirty means that the L2 copy is newer than memory. Exclusive means that one core holds E or M,
+and it implies exactly one presence bit. The row carries no check code.
+
+Decision
+~~~~~~~~
+
+S3 decides from the operation kind, the row and the lock lookup. Below, ``c`` is the requester
+and the others are the present cores other than ``c``. The request outcomes seen at the ports
+are tabulated in the interface specification, section Request outcomes.
+
+.. list-table:: Decisions in S3
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Kind
+     - Condition
+     - Action in S4
+   * - ``OP_REQ``
+     - Line locked by another MSHR
+     - With a free wait entry, join the holder's list as ``WAIT_LINE`` for a request lock or
+       ``WAIT_VICTIM`` for a victim lock. Otherwise answer RETRY. A replay ignores the lock of
+       its own MSHR.
+   * - ``OP_REQ``
+     - Hit, no snoop needed
+     - Grant from the RAM: data read with the response, row update, grant-table write and PLRU
+       touch.
+   * - ``OP_REQ``
+     - Hit, snoop needed
+     - Allocate an MSHR (a replay takes over its holder) and send the snoop command.
+   * - ``OP_REQ``
+     - Miss with a victim way
+     - Allocate an MSHR with a fill, write the victim way invalid, move the victim's line,
+       presence, dirty, exclusive and partition into the MSHR's victim record and pin the way.
+       Victim snoops go to the snoop unit, held until the write-back buffer is granted.
+   * - ``OP_REQ``
+     - Miss, every allowed way pinned
+     - Wait as ``WAIT_PINNED`` on the lowest-numbered pinning MSHR, or answer RETRY if no wait
+       entry is free.
+   * - ``OP_REQ``
+     - Needs an MSHR that admission refuses
+     - Answer RETRY naming the partition charged.
+   * - ``OP_WRITE``
+     - Line locked by an MSHR with a snoop to ``c`` decided and unanswered
+     - Report ``WR_PARK``. No other effect.
+   * - ``OP_WRITE``
+     - Otherwise, locked or not
+     - WriteBack from the sole exclusive owner writes the data, sets dirty and clears presence
+       and exclusive. Any other WriteBack, and any write that misses, is stale. Evict clears
+       ``c``'s presence and exclusive bit. Answer COMP and report ``WR_DONE``.
+   * - ``OP_FILL``
+     - With reservation
+     - Install the line in the MSHR's way (valid, clean, the request's partition, the fill's
+       poison), grant E and forward the data while writing it.
+   * - ``OP_FILL``
+     - Without reservation
+     - Install the line with no presence and write the data. The grant is deferred.
+   * - ``OP_SNPDONE``
+     - Request snoops all answered
+     - Keep the presence of cores that answered S, clear the other snooped cores and exclusive,
+       write dirty snoop data with dirty set. Grant if reserved, forwarding snoop data when
+       dirty and reading the RAM otherwise, else defer.
+   * - ``OP_GRANT``
+     - Deferred grant
+     - Grant from the current row, which never needs a snoop, and read the RAM.
+   * - ``OP_VREAD``
+     - Dirty victim
+     - Read the victim way into the MSHR's write-back buffer. The row is unchanged.
+   * - ``OP_SCRUB``
+     - Corrected line queued
+     - Write the corrected line if the way is still valid.
+   * - ``OP_CMO``
+     - Maintenance step
+     - As section Maintenance sequencer describes.
+
+Every grant writes a grant-table entry, at the lowest free entry of the core, and touches the
+PLRU bits. Requests from the io bridge are decided like core requests with the io rules of the
+interface specification.
+
+MSHRs
+-----
+
+Each bank has ``mshrs`` MSHRs. An entry holds the request, its way, the victim record (line,
+presence, dirty, exclusive, partition), the index of its write-back buffer and a line buffer that
+receives the fill beats and the dirty data of request snoops. Free entries are allocated lowest
+first.
+
+An MSHR locks its request line for its whole life, and its victim line from allocation until
+every victim snoop is answered and the victim's dirty L2 data is in the write-back buffer. The
+lock lookup is a CAM over the busy entries, read in S3. The pin lookup returns, for the set in
+S2, the ways pinned by busy entries and the lowest-numbered pinning MSHR. Once the victim way is
+written invalid, the victim record is the victim's directory state, and the inclusion check
+counts it. An MSHR is neither freed nor taken over while its victim lock is held.
+
+.. list-table:: MSHR phases
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - Work
+   * - Victim
+     - If the victim is dirty or has an exclusive owner, request a write-back buffer from
+       ``svl2_mem`` and wait for it without holding the pipe. Then issue ``OP_VREAD`` if the
+       victim is dirty in the L2 and release the victim snoops. When the snoops are answered and
+       the read is done, release the victim lock and tell ``svl2_mem`` whether the buffer holds
+       dirty data.
+   * - Memory read
+     - Queue the read in age order to ``svl2_mem`` once the victim's L2 data is safe. The read
+       also waits while its line is in the pending-write table.
+   * - Fill
+     - Collect both beats in the line buffer, then issue ``OP_FILL``.
+   * - Snoop completion
+     - When the snoop unit reports the request snoops done, issue ``OP_SNPDONE``.
+   * - Grant pending
+     - Issue ``OP_GRANT`` when the requester has a free grant entry and response slot.
+   * - Replay
+     - Replay the request-line waiters one at a time in order, as ``OP_REQ`` with the replay
+       flag and a reservation. A waiter that needs a transaction takes over the entry.
+   * - Free
+     - Release the request lock. ``WAIT_PINNED`` waiters of the entry are replayed as ordinary
+       requests. ``WAIT_VICTIM`` waiters were replayed when the victim lock released.
+
+The MSHR unit issues a pass with a reservation only for a core whose ``grant_ok`` and ``rsp_ok``
+are set, so one core's completion can pass another's that is blocked.
+
+Wait pool
+~~~~~~~~~
+
+The wait pool has ``wait_entries`` entries per bank, shared by all MSHRs. An entry holds a whole
+request. The entries form singly linked FIFO lists, one per MSHR and wait kind. A request that
+waits on a lock or on a pinned set is appended to the tail of its holder's list in S4. WriteBack
+and Evict never enter the pool.
+
+Quotas and retry credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The MSHR unit keeps, per partition, the MSHRs in use and the admission registers described for
+S3. It counts the RETRY answers of the bank per partition and requester (cores 0 to 3, io bridge
+4, maintenance sequencer 5). Its credit arbiter looks at one pending retry per cycle, chosen
+round-robin over partitions and then over requesters. When that partition passes admission with
+the reservations counted, and a wait entry and a response slot of the requester are free, it
+reserves an MSHR, a token and a wait entry and sends CREDIT. A credited resend uses the
+reservation and is charged to the reserved partition. S4 releases a reservation that the resend
+does not need.
+
+Snoop unit
+----------
+
+For every MSHR the snoop unit holds a request snoop (operation, targets, pending cores, cores
+that kept S, dirty flag) and a victim snoop (targets, pending cores, released flag). It issues
+at most one snoop per core per cycle into a per-core queue towards the port. A snoop for line
+``L`` to core ``c`` is held while ``c``'s grant table in the bank holds ``L``. The pending
+masks (decided and unanswered snoops per MSHR and core) go to S3 for the parking check.
+
+Snoop responses come one per cycle and are always accepted. Dirty data of a request snoop is
+written into the MSHR's line buffer. Dirty data of a victim snoop is written into the victim's
+write-back buffer and takes the place of the L2 copy, and a later victim read into the same
+buffer is dropped. When a request snoop set completes, the unit reports it to the MSHR with the
+cores that kept S and the dirty flag. When a victim set completes, it reports whether an L1
+returned data. Each accepted response pulses ``snprsp_seen`` for its core.
+
+The grant tables hold, per core, ``grant_entries`` entries of a valid bit and a line. S4 writes
+an entry when it grants, the entry index is the grant ID, and an ACK clears it and returns the
+entry to the tag pipe's counter. The lowest free entry of each core is exported to S4.
+
+Replacement unit
+----------------
+
+``svl2_repl`` chooses the victim from the row's valid bits and PLRU bits, the allowed mask
+PART_WAYS of the request's partition and the pinned mask of the set. Among allowed and unpinned
+ways the lowest invalid way wins. Otherwise tree PLRU descends towards the less recently used
+half at each node, taking the other half when the preferred one has no allowed and unpinned
+way. A touch points every node on the way's path away from it. The unit also keeps the
+occupancy count of each partition, raised on an install and lowered on an invalidation or
+eviction, which PART_OCC reads.
+
+Data unit
+---------
+
+The data RAM of a bank has ``sets * ways`` rows of 576 bits, 512 data bits and 64 check bits,
+at row ``set * ways + way``. It is single-ported, and S4 issues at most one data command per
+cycle, so accesses never conflict. The command is a read, a write, or a write that also
+forwards its data to the response.
+
+Write data is encoded in S4, one (72,64) Hsiao SECDED code per 64-bit word, with the columns in
+``svl2_pkg::SecdedColumns``. A poisoned word is stored with its check bits inverted
+(``PoisonSyndrome``, 8'hff). A read passes D1 (RAM read) and D2 (syndrome decode and correction). A
+zero syndrome is clean and 8'hff is poison. A syndrome that matches a data column or a single check
+bit is corrected. Any other syndrome is an uncorrectable error, which poisons the word and raises an
+error event with the line address that S4 supplied. Responses without data pass through D1 and D2
+too, so a bank's responses to one core stay in S4 order. They are then written into the core's
+response slots, ``rsp_slots`` deep. Victim reads go to the write-back buffer named in the command.
+
+A corrected read raises a count pulse and queues the set, way and corrected line in the scrub
+queue of ``scrub_entries`` entries. A data write to that set and way cancels the entry. The
+queue offers a scrub pass to the tag pipe, and a full queue drops the scrub and counts the drop.
+
+Memory unit
+-----------
+
+``svl2_mem`` serves both banks. Its read side takes each bank's read requests, picks the oldest
+across banks and issues AR with the ID of the bank and MSHR. It refuses a read whose line is in
+the bank's pending-write table. R beats go straight to the MSHR's line buffer, with an error flag
+for SLVERR or DECERR and a poison flag when the line is in the failed-write table. It reports one
+error event per failed fill. RREADY and BREADY stay high once the unit is out of reset.
+
+Its write side holds ``wbufs`` write-back buffers per bank. A buffer is granted to an MSHR that
+asks for one if a pending-write entry is free, and the line enters the pending-write table at
+that moment. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data
+winning. When the MSHR reports it done, a buffer with dirty data joins the send queue, and one
+without is freed and its pending entry dropped. Buffers are sent oldest first, with AWID from the
+bank and buffer, and a buffer whose line has an older pending write of the same line waits for
+it. The W beats follow in AW order through a short queue, and the buffer is freed after its last
+W beat. Its address stays in the pending-write table until B. Because an AWID can be reused
+before its B, each entry counts the earlier writes of its ID that are still unanswered, and a B
+response retires the oldest one.
+
+The pending-write table has ``2 * wbufs`` entries per bank. The failed-write table has
+``failed_wr_entries`` entries per bank. A B response with an error, or a write that carried
+poison, enters the line and raises an error event, or the overflow event when the table is full.
+A later write-back of the line answered OKAY without poison removes it, and FAILED_WR_CLEAR
+empties both tables.
+
+Each partition has a token bucket for the whole block. Its balance is a signed fixed-point
+number with 8 fraction bits, which gains TOKENS/256 each cycle up to BURST. A miss is admitted
+only with a balance of at least one token and takes one at admission. A write-back takes one
+from its partition without waiting, down to a floor of minus BURST.
+
+Register unit and maintenance sequencer
+---------------------------------------
+
+``svl2_csr`` decodes APB with no wait states and holds the registers of the register map. It
+drives the way masks, port partitions, port weights, MSHR quotas and token rates to the banks,
+collects counters and error events, keeps the first error and the sticky bits, and drives
+``irq_o``.
+
+The maintenance sequencer turns a CMO_CTRL write into steps of kind ``OP_CMO``. ADDR gives one
+step in the line's bank, SET_WAY one step, and ALL a step for every set and way in both banks,
+the banks walking in parallel. It offers at most one step per bank in eight cycles and starts no
+step before the reset walk has ended. A step on a valid way decides like a request. CLEAN with an
+exclusive owner takes an MSHR and sends SnpShared. INV and CLEAN_INV with present cores take an
+MSHR and send SnpInv. A dirty line under CLEAN or CLEAN_INV takes a write-back buffer and is
+read into it. The step then clears dirty (CLEAN) or invalidates the way (INV and CLEAN_INV). A
+step that meets a lock waits like a request, and a refused step is retried through the credit
+scheme as requester 5. The sequencer reports done after the last step and the B responses of
+its write-backs.
+
+io bridge
+---------
+
+In the io build the port unit holds an AXI4 slave bridge. It splits each INCR or WRAP burst into
+line requests, ``REQ_IO_READ`` or ``REQ_IO_WRITE`` with a byte mask, and keeps the write bytes
+and strobes itself. It keeps at most one request per line in the banks and orders data and B
+responses per ID. The bridge is requester 4 in the arbiters and in the credit scheme. Its reads
+are answered with ``RSP_IO_DATA``. A full-line write takes an MSHR only to snoop the present
+cores with SnpInv and installs the line dirty without a fill. A partial write is one transaction
+in one MSHR. The recall with SnpInv, or a fill on a miss, brings the line into the MSHR's line
+buffer, the bridge's bytes are merged there by strobe, and the completion pass writes the merged
+line dirty. The line stays locked from the recall until the merged data is in the L2.
+
+Hit latency budget
+------------------
+
+.. list-table:: Unloaded hit, cycle by cycle
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Cycle
+     - Place
+     - Work
+   * - 0
+     - Core link
+     - REQ flit on ``core_req_i``
+   * - 1
+     - Port
+     - Flit register, request at the head of its read queue
+   * - 2
+     - Port
+     - Arbitration register, request offered to the bank
+   * - 3
+     - S1
+     - Tag RAM read
+   * - 4
+     - S2
+     - Compare
+   * - 5
+     - S3
+     - Decision
+   * - 6
+     - S4
+     - Row write and data command
+   * - 7
+     - D1
+     - Data RAM read
+   * - 8
+     - D2
+     - Correction, response slot written
+   * - 9
+     - Port
+     - Response picked and registered
+   * - 10
+     - Core link
+     - RSP beat 0 on ``core_rsp_o``, beat 1 in cycle 11
+
+The first beat leaves 10 cycles after the flit, or 11 cycles counting the flit's own cycle,
+against the limit of 12.
+
+RAM mapping
+-----------
+
+The RAM wrappers keep an array of 4,096 bits or fewer in flops, because the synthesis flow
+refuses larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7`` is
+defined. Each wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo
+and a fixed allowance per tile, and tiles the array by depth and width. The tag and directory
+RAM is 1R1W on the fakeregfile macros, which have one read and one write port. Their write mask
+is not used, since rows are written whole. The data RAM is single-port on the fakeram7 macros,
+which have no write mask, and a line is written whole in one data slot.
+
+.. list-table:: RAM arrays per bank
+   :header-rows: 1
+   :widths: 16 10 18 24 32
+
+   * - Array
+     - Build
+     - Rows by bits
+     - Macro
+     - Tiles per bank
+   * - Tag and directory
+     - Full
+     - 512 by 559
+     - ``fakeregfile_128x64``
+     - 4 deep by 9 wide, 36
+   * - Tag and directory
+     - Pnr
+     - 128 by 295
+     - ``fakeregfile_128x64``
+     - 1 deep by 5 wide, 5
+   * - Data
+     - Full
+     - 8,192 by 576
+     - ``fakeram7_2048x39``
+     - 4 deep by 15 wide, 60
+   * - Data
+     - Pnr
+     - 1,024 by 576
+     - ``fakeram7_256x256``
+     - 4 deep by 3 wide, 12
+
+The small and formal builds are simulated and proved with the wrappers' flop model. MSHR line
+buffers, write-back buffers, the wait pool, grant tables, response slots and queues are register
+arrays outside the RAM wrappers.
+
+Reset
+-----
+
+Every control flop resets asynchronously on ``rst_ni``. Payload storage that is written before
+it is read (RAM contents, FIFO payloads, line buffers) is not reset. After reset each tag pipe
+writes an invalid row with cleared PLRU bits to one set per cycle, from set 0 upwards, and
+accepts no operation until the walk is done. It then raises ``init_done``. The port returns the
+initial credits and the io bridge raises its ready signals only when both banks are done, and
+the maintenance sequencer starts no step before then. APB works from the first cycle after
+reset. The data RAM needs no walk, because no way is read before a fill or a write has filled
+it.
