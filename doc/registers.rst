@@ -1,12 +1,13 @@
 Register map
 ------------
 
-The register file is a 32-bit APB slave on ``clk``. Every access completes with ``PREADY``
-high in its access phase, so there are no wait states. Offsets are byte offsets from the
+The register file is a 32-bit APB slave on ``clk_i``. ``PREADY`` is low while ``rst_ni`` is
+asserted and in the first cycle after its release, and high from then on, so every later access
+completes in its first access phase. Offsets are byte offsets from the
 block's APB base, and every register is word aligned. An access to an offset that is not in the
 table, a write to a read-only register and a write with a refused value complete with
 ``PSLVERR`` high and change nothing. Reserved bits read as zero and ignore writes. APB is
-available in the first cycle after reset, before the invalidation walk ends.
+available before the invalidation walk ends.
 
 The index ``p`` runs over the eight partitions and the index ``c`` over the ports, where ports
 0 to 3 are the cores and port 4 is the io slave.

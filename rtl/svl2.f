@@ -1,17 +1,26 @@
 rtl/svl2_pkg.sv
-rtl/svl2_fifo.sv
-rtl/svl2_rr_arb.sv
-rtl/svl2_sram_sp.sv
-rtl/svl2_sram_1r1w.sv
-rtl/svl2_secded_enc.sv
-rtl/svl2_secded_dec.sv
-rtl/svl2_repl.sv
-rtl/svl2_tagpipe.sv
-rtl/svl2_mshr.sv
-rtl/svl2_snoop.sv
-rtl/svl2_data.sv
 rtl/svl2_bank.sv
-rtl/svl2_port.sv
-rtl/svl2_mem.sv
+rtl/svl2_credit.sv
 rtl/svl2_csr.sv
+rtl/svl2_data.sv
+rtl/svl2_fifo.sv
+rtl/svl2_mem.sv
+rtl/svl2_mem_rd.sv
+rtl/svl2_mem_wbuf.sv
+rtl/svl2_mshr.sv
+rtl/svl2_port.sv
+rtl/svl2_port_bank_arb.sv
+rtl/svl2_port_link.sv
+rtl/svl2_quota.sv
+rtl/svl2_repl.sv
+rtl/svl2_rr_arb.sv
+rtl/svl2_secded_dec.sv
+rtl/svl2_secded_enc.sv
+rtl/svl2_snoop.sv
+rtl/svl2_sram_1r1w.sv
+rtl/svl2_sram_sp.sv
+rtl/svl2_tagpipe.sv
+rtl/svl2_tagpipe_decide.sv
+rtl/svl2_tokens.sv
 rtl/svl2_top.sv
+rtl/svl2_wait_pool.sv

@@ -11,10 +11,7 @@ module svl2_csr
     input  logic        apb_penable_i,
     input  logic        apb_pwrite_i,
     input  logic [11:0] apb_paddr_i,
-    // the top byte holds no writable field
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [31:0] apb_pwdata_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        apb_pready_o,
     output logic [31:0] apb_prdata_o,
     output logic        apb_pslverr_o,
@@ -24,12 +21,19 @@ module svl2_csr
     output part_id_t [ Cfg.cores:0]       port_part_o,
     output logic     [ Cfg.cores:0][ 3:0] port_weight_o,
     output logic                          failed_wr_clear_o,
+    output logic     [NumParts-1:0][ 7:0] part_mshr_min_o,
+    output logic     [NumParts-1:0][ 7:0] part_mshr_max_o,
+    output logic                          part_mshr_wr_o,
+    output logic     [NumParts-1:0][ 8:0] part_bw_tokens_o,
+    output logic     [NumParts-1:0][15:0] part_bw_burst_o,
 
     // status in
     input logic                                           init_done_i,
     input logic       [Cfg.banks-1:0][NumParts-1:0][15:0] part_occ_i,
     input logic       [Cfg.banks-1:0]                     miss_valid_i,
     input part_id_t   [Cfg.banks-1:0]                     miss_part_i,
+    input logic       [Cfg.banks-1:0]                     retry_valid_i,
+    input part_id_t   [Cfg.banks-1:0]                     retry_part_i,
     input logic       [Cfg.banks-1:0]                     corr_err_i,
     input logic       [Cfg.banks-1:0]                     scrub_drop_i,
     input logic       [Cfg.banks-1:0]                     data_err_valid_i,
@@ -37,6 +41,7 @@ module svl2_csr
     input logic                                           mem_err_valid_i,
     input err_type_e                                      mem_err_type_i,
     input line_addr_t                                     mem_err_line_i,
+    input logic       [ NumParts-1:0]                     bw_stall_i,
 
     output logic irq_o
 );
@@ -55,13 +60,19 @@ module svl2_csr
   localparam logic [11:0] AddrPortPart = 12'h040;
   localparam logic [11:0] AddrPortWeight = 12'h060;
   localparam logic [11:0] AddrPartWays = 12'h100;
+  localparam logic [11:0] AddrPartMshr = 12'h120;
+  localparam logic [11:0] AddrPartBw = 12'h140;
   localparam logic [11:0] AddrPartOcc = 12'h180;
   localparam logic [11:0] AddrPartMiss = 12'h1a0;
+  localparam logic [11:0] AddrPartBwStall = 12'h1c0;
+  localparam logic [11:0] AddrPartRetry = 12'h1e0;
 
   localparam logic [31:0] IdValue = 32'h5356_4c32;
   localparam int unsigned NumPorts = Cfg.cores + 1;
   localparam int unsigned NumErrTypes = 8;
   localparam logic [15:0] AllWays = 16'((32'd1 << Cfg.ways) - 1);
+  localparam int unsigned MaxTokens = 256;
+  localparam logic [15:0] ResetBurst = 16'd64;
 
   logic access;
   logic wr_access;
@@ -81,13 +92,30 @@ module svl2_csr
   logic [31:0] corr_count_q;
   logic [31:0] scrub_drop_count_q;
   logic [NumParts-1:0][31:0] part_miss_q;
+  logic [NumParts-1:0][31:0] part_retry_q;
+  logic [NumParts-1:0][31:0] part_bw_stall_q;
+  logic [NumParts-1:0][7:0] part_mshr_min_q;
+  logic [NumParts-1:0][7:0] part_mshr_max_q;
+  logic [NumParts-1:0][8:0] part_bw_tokens_q;
+  logic [NumParts-1:0][15:0] part_bw_burst_q;
   logic [NumParts-1:0][15:0] part_occ_sum;
 
+  // no transfer completes while the register file is in reset
+  logic ready_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // apb decode
-  assign access = apb_psel_i && apb_penable_i;
+  assign access = apb_psel_i && apb_penable_i && ready_q;
   assign wr_access = access && apb_pwrite_i;
   assign rd_access = access && !apb_pwrite_i;
-  assign apb_pready_o = 1'b1;
+
+  assign apb_pready_o = ready_q;
 
   logic [2:0] word_index;
   assign word_index = apb_paddr_i[4:2];
@@ -133,11 +161,46 @@ module svl2_csr
       in_block(apb_paddr_i, AddrPortPart, NumPorts): rd_data[2:0] = port_part_q[word_index];
       in_block(apb_paddr_i, AddrPortWeight, NumPorts): rd_data[3:0] = port_weight_q[word_index];
       in_block(apb_paddr_i, AddrPartWays, NumParts): rd_data[15:0] = part_ways_q[word_index];
+      in_block(
+          apb_paddr_i, AddrPartMshr, NumParts
+      ):
+      rd_data[15:0] = {part_mshr_max_q[word_index], part_mshr_min_q[word_index]};
+      in_block(
+          apb_paddr_i, AddrPartBw, NumParts
+      ): begin
+        rd_data[8:0]   = part_bw_tokens_q[word_index];
+        rd_data[31:16] = part_bw_burst_q[word_index];
+      end
       in_block(apb_paddr_i, AddrPartOcc, NumParts): rd_data[15:0] = part_occ_sum[word_index];
       in_block(apb_paddr_i, AddrPartMiss, NumParts): rd_data = part_miss_q[word_index];
+      in_block(apb_paddr_i, AddrPartBwStall, NumParts): rd_data = part_bw_stall_q[word_index];
+      in_block(apb_paddr_i, AddrPartRetry, NumParts): rd_data = part_retry_q[word_index];
       default: rd_ok = 1'b0;
     endcase
   end
+
+  // mshr limits: one mshr per bank always stays outside the minimums
+  logic [7:0] wr_min;
+  logic [7:0] wr_max;
+  logic [11:0] min_sum;
+  logic mshr_ok;
+  logic bw_ok;
+
+  assign wr_min = apb_pwdata_i[7:0];
+  assign wr_max = apb_pwdata_i[15:8];
+
+  always_comb begin
+    min_sum = 12'(wr_min);
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      if (word_index != 3'(p)) begin
+        min_sum = min_sum + 12'(part_mshr_min_q[p]);
+      end
+    end
+  end
+
+  assign mshr_ok = (wr_min <= wr_max) && (wr_max != '0) && (32'(wr_max) <= Cfg.mshrs) &&
+      (32'(min_sum) <= Cfg.mshrs - 1);
+  assign bw_ok = (32'(apb_pwdata_i[8:0]) <= MaxTokens) && (apb_pwdata_i[31:16] != '0);
 
   // writable offsets and refused values
   always_comb begin
@@ -152,6 +215,8 @@ module svl2_csr
       in_block(apb_paddr_i, AddrPortWeight, NumPorts): wr_ok = 1'b1;
       // a mask without an existing way would leave the partition nowhere to allocate
       in_block(apb_paddr_i, AddrPartWays, NumParts): wr_ok = (apb_pwdata_i[15:0] & AllWays) != '0;
+      in_block(apb_paddr_i, AddrPartMshr, NumParts): wr_ok = mshr_ok;
+      in_block(apb_paddr_i, AddrPartBw, NumParts): wr_ok = bw_ok;
       default: wr_ok = 1'b0;
     endcase
   end
@@ -159,14 +224,19 @@ module svl2_csr
   assign apb_prdata_o = rd_access ? rd_data : '0;
   assign apb_pslverr_o = (rd_access && !rd_ok) || (wr_access && !wr_ok);
   assign failed_wr_clear_o = wr_access && (apb_paddr_i == AddrFailedWrClear) && apb_pwdata_i[0];
+  assign part_mshr_wr_o = wr_access && wr_ok && in_block(apb_paddr_i, AddrPartMshr, NumParts);
 
   // configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_ways_q   <= {NumParts{AllWays}};
-      port_part_q   <= '0;
-      port_weight_q <= {NumPorts{4'd1}};
-      irq_enable_q  <= 1'b0;
+      part_ways_q      <= {NumParts{AllWays}};
+      port_part_q      <= '0;
+      port_weight_q    <= {NumPorts{4'd1}};
+      irq_enable_q     <= 1'b0;
+      part_mshr_min_q  <= '0;
+      part_mshr_max_q  <= {NumParts{8'(Cfg.mshrs)}};
+      part_bw_tokens_q <= {NumParts{9'(MaxTokens)}};
+      part_bw_burst_q  <= {NumParts{ResetBurst}};
     end else if (wr_access && wr_ok) begin
       if (apb_paddr_i == AddrIrqEnable) begin
         irq_enable_q <= apb_pwdata_i[0];
@@ -180,12 +250,24 @@ module svl2_csr
       if (in_block(apb_paddr_i, AddrPartWays, NumParts)) begin
         part_ways_q[word_index] <= apb_pwdata_i[15:0] & AllWays;
       end
+      if (in_block(apb_paddr_i, AddrPartMshr, NumParts)) begin
+        part_mshr_min_q[word_index] <= wr_min;
+        part_mshr_max_q[word_index] <= wr_max;
+      end
+      if (in_block(apb_paddr_i, AddrPartBw, NumParts)) begin
+        part_bw_tokens_q[word_index] <= apb_pwdata_i[8:0];
+        part_bw_burst_q[word_index]  <= apb_pwdata_i[31:16];
+      end
     end
   end
 
-  assign part_ways_o   = part_ways_q;
-  assign port_part_o   = port_part_q;
+  assign part_ways_o = part_ways_q;
+  assign port_part_o = port_part_q;
   assign port_weight_o = port_weight_q;
+  assign part_mshr_min_o = part_mshr_min_q;
+  assign part_mshr_max_o = part_mshr_max_q;
+  assign part_bw_tokens_o = part_bw_tokens_q;
+  assign part_bw_burst_o = part_bw_burst_q;
 
   // error capture, first error wins
   logic new_err;
@@ -275,28 +357,47 @@ module svl2_csr
     end
   end
 
+  function automatic logic [1:0] event_count(logic [Cfg.banks-1:0] valid,
+                                             part_id_t [Cfg.banks-1:0] part, part_id_t p);
+    logic [1:0] count;
+    count = '0;
+    for (int unsigned b = 0; b < Cfg.banks; b++) begin
+      count = count + 2'(valid[b] && (part[b] == p));
+    end
+    return count;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_miss_q <= '0;
+      part_retry_q <= '0;
+      part_bw_stall_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumParts; p++) begin
-        logic [1:0] step;
-        step = '0;
-        for (int unsigned b = 0; b < Cfg.banks; b++) begin
-          step = step + 2'(miss_valid_i[b] && (miss_part_i[b] == part_id_t'(p)));
-        end
-        part_miss_q[p] <= sat_add(part_miss_q[p], step);
+        part_miss_q[p] <= sat_add(
+            part_miss_q[p], event_count(miss_valid_i, miss_part_i, part_id_t'(p))
+        );
+        part_retry_q[p] <= sat_add(
+            part_retry_q[p], event_count(retry_valid_i, retry_part_i, part_id_t'(p))
+        );
+        part_bw_stall_q[p] <= sat_add(part_bw_stall_q[p], 2'(bw_stall_i[p]));
       end
     end
   end
 
 `ifndef SYNTHESIS
-  pready_always_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pready_o);
+  pready_after_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> apb_pready_o);
   penable_after_psel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_penable_i |-> apb_psel_i);
   part_ways_nonzero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> (part_ways_q[0] != '0));
+  min_sum_reserves_one_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> 32'(part_mshr_min_q[0]) + 32'(part_mshr_min_q[1]) + 32'(part_mshr_min_q[2]) +
+      32'(part_mshr_min_q[3]) + 32'(part_mshr_min_q[4]) + 32'(part_mshr_min_q[5]) +
+      32'(part_mshr_min_q[6]) + 32'(part_mshr_min_q[7]) <= Cfg.mshrs - 1);
   irq_needs_error_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o |-> (err_sticky_q != '0));
 `endif

@@ -11,9 +11,12 @@ module svl2_mshr #(
     input logic clk_i,
     input logic rst_ni,
 
-    // tag pipe s4 command
+    // tag pipe s4 command; the victim's partition is not needed, because the write-back is
+    // charged to the miss that evicts it
     input logic      cmd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input mshr_cmd_t cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // s3 lock lookup
     input  svl2_pkg::line_addr_t                lock_line_i,
@@ -26,10 +29,11 @@ module svl2_mshr #(
     output logic [Cfg.ways-1:0] pin_ways_o,
     output logic [MshrBits-1:0] pin_holder_o,
 
-    // admission, registered
+    // admission, registered; entry_free_o rises when an entry's partition charge ends
     output logic [MshrCountBits-1:0] free_mshr_count_o,
     output logic [     MshrBits-1:0] alloc_idx_o,
     output logic [WaitCountBits-1:0] free_wait_count_o,
+    output logic [    Cfg.mshrs-1:0] entry_free_o,
 
     // internal passes to the tag pipe
     output logic                           op_valid_o,
@@ -134,7 +138,6 @@ module svl2_mshr #(
   // victim record
   logic [Cfg.mshrs-1:0] vic_lock_q;
   line_addr_t [Cfg.mshrs-1:0] vic_line_q;
-  part_id_t [Cfg.mshrs-1:0] vic_part_q;
   logic [Cfg.mshrs-1:0] wbuf_need_q;
   logic [Cfg.mshrs-1:0] wbuf_held_q;
   logic [Cfg.mshrs-1:0][WbufBits-1:0] wbuf_q;
@@ -435,7 +438,8 @@ module svl2_mshr #(
   assign wb_idx = wb_owner_valid_q ? wb_owner_q : wb_pick_idx;
   assign wbuf_req_valid_o = wb_owner_valid_q || (wb_want != '0);
   assign wbuf_req_line_o = vic_line_q[wb_idx];
-  assign wbuf_req_part_o = vic_part_q[wb_idx];
+  // the write-back is charged to the miss that evicts the victim
+  assign wbuf_req_part_o = req_q[wb_idx].part;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -610,7 +614,6 @@ module svl2_mshr #(
         way_q[m] <= WayBits'(cmd_i.way);
         if (cmd_i.victim_valid) begin
           vic_line_q[m] <= cmd_i.victim_line;
-          vic_part_q[m] <= cmd_i.victim_part;
         end
       end
       if (fill_valid_i && fill_mshr_i == MshrBits'(m)) begin
@@ -698,6 +701,7 @@ module svl2_mshr #(
 
   assign free_mshr_count_o = free_count_q;
   assign alloc_idx_o = alloc_idx_q;
+  assign entry_free_o = free_q;
 
 `ifndef SYNTHESIS
   logic [MshrBits-1:0] cmd_idx;

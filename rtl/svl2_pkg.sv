@@ -353,6 +353,27 @@ package svl2_pkg;
     pipe_kind_e kind;
   } svl2_mshr_cmd_t;
 
+  // tag pipe to the credit, quota and token units: what the op in s4 takes or gives back
+  // this cycle (every field is low when s4 is empty)
+  typedef struct packed {
+    logic credited;
+    logic alloc;
+    logic takeover;
+    logic wait_entry;
+    logic fill;
+    logic done;
+    logic [MaxMshrIdBits-1:0] mshr;
+    part_id_t part;
+  } svl2_adm_event_t;
+
+  // what the op in s3 may take this cycle, before its decision is known
+  typedef struct packed {
+    logic alloc;
+    logic wait_entry;
+    logic fill;
+    part_id_t part;
+  } svl2_adm_hint_t;
+
   // tag pipe S4 to the snoop unit
   typedef struct packed {
     logic valid;

@@ -21,6 +21,9 @@ module svl2_tagpipe #(
     // the port op, so it does not depend on port_op_valid_i); 1 to 3 are s2 to s4
     output logic                    [          3:0]       busy_set_valid_o,
     output logic                    [          3:0][15:0] busy_set_o,
+    // the sets of s2 to s4 alone, registered, for the mshr unit's offer
+    output logic                    [          2:0]       stage_set_valid_o,
+    output logic                    [          2:0][15:0] stage_set_o,
     output logic                    [Cfg.cores-1:0]       grant_ok_o,
     output logic                    [Cfg.cores-1:0]       rsp_ok_o,
     input  logic                    [Cfg.cores-1:0]       rsp_pop_i,
@@ -73,13 +76,28 @@ module svl2_tagpipe #(
 
     // register file and events
     input  logic                 [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways_i,
-    input  logic                 [Cfg.partitions-1:0]               part_admit_ok_i,
     output logic                 [Cfg.partitions-1:0][ OccBits-1:0] part_occ_o,
     output logic                                                    miss_valid_o,
     output svl2_pkg::part_id_t                                      miss_part_o,
     output logic                                                    retry_valid_o,
     output svl2_pkg::part_id_t                                      retry_part_o,
-    output svl2_pkg::requester_t                                    retry_src_o
+    output svl2_pkg::requester_t                                    retry_src_o,
+
+    // partition admission, tokens and retry credits; a credit pass has no set and is offered
+    // independently of ready
+    input  logic                      [Cfg.partitions-1:0] part_admit_i,
+    input  logic                      [Cfg.partitions-1:0] token_ok_i,
+    input  logic                      [Cfg.partitions-1:0] retry_gate_i,
+    input  logic                                           wait_hold_i,
+    input  logic                      [ MshrCountBits-1:0] rsv_mshr_count_i,
+    input  logic                      [ WaitCountBits-1:0] rsv_wait_count_i,
+    input  logic                                           credit_valid_i,
+    input  svl2_pkg::part_id_t                             credit_part_i,
+    input  svl2_pkg::requester_t                           credit_src_i,
+    output logic                                           credit_ready_o,
+    output logic                                           credit_requeue_o,
+    output svl2_pkg::svl2_adm_event_t                      adm_s4_o,
+    output svl2_pkg::svl2_adm_hint_t                       adm_s3_o
 );
 
 
@@ -114,6 +132,8 @@ module svl2_tagpipe #(
     logic [MshrBits-1:0]      mshr;
     logic                     replay;
     logic                     rsv;
+    logic                     credited;
+    logic                     fresh;
     logic                     is_core;
     logic [CoreBits-1:0]      core;
     logic                     rsv_grant;
@@ -180,8 +200,8 @@ module svl2_tagpipe #(
     return mask;
   endfunction
 
-  logic       [GrantCountBits-1:0] grant_cnt_q     [Cfg.cores];
-  logic       [  RspCountBits-1:0] rsp_cnt_q       [Cfg.cores];
+  logic       [GrantCountBits-1:0] grant_cnt_q      [Cfg.cores];
+  logic       [  RspCountBits-1:0] rsp_cnt_q        [Cfg.cores];
 
   logic                            init_done_q;
   logic       [       SetBits-1:0] walk_set_q;
@@ -212,23 +232,34 @@ module svl2_tagpipe #(
 
   // input arbiter, s1
   pipe_op_t                        mshr_cand;
+  pipe_op_t                        credit_cand;
   pipe_op_t                        scrub_cand;
   pipe_op_t                        port_cand;
   logic                            mshr_credit;
+  logic                            credit_pass_slot;
   logic                            port_credit;
   logic                            mshr_ok;
+  logic                            credit_pass_ok;
   logic                            scrub_ok;
   logic                            port_ok;
   logic                            take_mshr;
+  logic                            take_credit;
   logic                            take_scrub;
   logic                            take_port;
   logic                            s1_valid;
   pipe_op_t                        s1_op;
   svl2_line_t                      s1_line;
 
+  // a credit pass holds no set
+  function automatic logic holds_set(logic valid, pipe_kind_e kind, logic [SetBits-1:0] op_set,
+                                     logic [SetBits-1:0] set);
+    return valid && kind != OP_CREDIT && op_set == set;
+  endfunction
+
   function automatic logic set_busy(logic [SetBits-1:0] set);
-    return (s2_valid_q && s2_op_q.set == set) || (s3_valid_q && s3_op_q.set == set) ||
-        (s4_valid_q && s4_op_q.set == set);
+    return holds_set(s2_valid_q, s2_op_q.kind, s2_op_q.set, set) ||
+        holds_set(s3_valid_q, s3_op_q.kind, s3_op_q.set, set) ||
+        holds_set(s4_valid_q, s4_op_q.kind, s4_op_q.set, set);
   endfunction
 
   function automatic logic credit_ok(logic [CoreBits-1:0] core, logic need_grant, logic need_rsp);
@@ -257,6 +288,7 @@ module svl2_tagpipe #(
     mshr_cand.mshr = mshr_op_i.mshr[MshrBits-1:0];
     mshr_cand.replay = mshr_op_i.replay;
     mshr_cand.rsv = mshr_op_i.rsv;
+    mshr_cand.credited = (mshr_op_i.kind == OP_REQ) && mshr_op_i.req.credited;
     mshr_cand.is_core = is_core;
     mshr_cand.core = mshr_op_i.req.src[CoreBits-1:0];
     mshr_cand.rsv_grant = mshr_op_i.rsv && is_core;
@@ -265,6 +297,16 @@ module svl2_tagpipe #(
     mshr_cand.snp_dirty = mshr_op_i.snp_dirty;
     mshr_cand.way = mshr_op_i.way[WayBits-1:0];
     mshr_cand.wbuf = mshr_op_i.wbuf;
+
+    is_core = (credit_src_i < requester_t'(Cfg.cores));
+    credit_cand = '0;
+    credit_cand.kind = OP_CREDIT;
+    credit_cand.req.src = credit_src_i;
+    credit_cand.req.part = credit_part_i;
+    credit_cand.rsv = is_core;
+    credit_cand.is_core = is_core;
+    credit_cand.core = credit_src_i[CoreBits-1:0];
+    credit_cand.rsv_rsp = is_core;
 
     scrub_cand = '0;
     scrub_cand.kind = OP_SCRUB;
@@ -279,30 +321,43 @@ module svl2_tagpipe #(
     port_cand.req = port_op_i.req;
     port_cand.set = set_of(port_op_i.req.line);
     port_cand.rsv = is_core;
+    port_cand.credited = !is_write && port_op_i.req.credited;
+    port_cand.fresh = !is_write && !port_op_i.req.credited;
     port_cand.is_core = is_core;
     port_cand.core = port_op_i.req.src[CoreBits-1:0];
     port_cand.rsv_grant = is_core && !is_write;
     port_cand.rsv_rsp = is_core;
   end
 
-  // mshr op, then scrub, then port; an op on a set in s2 to s4 waits
+  // mshr op, then credit pass, then scrub, then port; an op on a set in s2 to s4 waits
   assign mshr_credit = credit_ok(mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp);
+  assign credit_pass_slot = credit_ok(credit_cand.core, 1'b0, credit_cand.rsv_rsp);
   assign port_credit = credit_ok(port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp);
   assign mshr_ok = init_done_q && mshr_op_valid_i && !set_busy(mshr_cand.set) && mshr_credit;
+  assign credit_pass_ok = init_done_q && credit_valid_i && credit_pass_slot;
   assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
   assign port_ok = init_done_q && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
   assign take_mshr = mshr_ok;
-  assign take_scrub = scrub_ok && !mshr_ok;
-  assign take_port = port_ok && !mshr_ok && !scrub_ok;
+  assign take_credit = credit_pass_ok && !mshr_ok;
+  assign take_scrub = scrub_ok && !mshr_ok && !credit_pass_ok;
+  assign take_port = port_ok && !mshr_ok && !credit_pass_ok && !scrub_ok;
   assign mshr_op_ready_o = take_mshr;
+  assign credit_ready_o = take_credit;
   assign scrub_ready_o = take_scrub;
   assign port_op_ready_o = take_port;
-  assign s1_valid = take_mshr || take_scrub || take_port;
+  assign s1_valid = take_mshr || take_credit || take_scrub || take_port;
+
+  // a credited request keeps its reservation while it waits, and the wait entry that it
+  // leaves here is reserved again
+  assign credit_requeue_o = take_mshr && mshr_cand.credited;
 
   always_comb begin
     if (take_mshr) begin
       s1_op   = mshr_cand;
       s1_line = mshr_op_i.line_data;
+    end else if (take_credit) begin
+      s1_op   = credit_cand;
+      s1_line = '0;
     end else if (take_scrub) begin
       s1_op   = scrub_cand;
       s1_line = scrub_line_i;
@@ -314,12 +369,30 @@ module svl2_tagpipe #(
 
   // busy sets
   always_comb begin
-    busy_set_valid_o = {s4_valid_q, s3_valid_q, s2_valid_q, take_mshr || take_scrub};
+    busy_set_valid_o = {
+      s4_valid_q && s4_op_q.kind != OP_CREDIT,
+      s3_valid_q && s3_op_q.kind != OP_CREDIT,
+      s2_valid_q && s2_op_q.kind != OP_CREDIT,
+      take_mshr || take_scrub
+    };
     busy_set_o = '0;
     busy_set_o[0] = 16'(take_mshr ? mshr_cand.set : scrub_cand.set);
     busy_set_o[1] = 16'(s2_op_q.set);
     busy_set_o[2] = 16'(s3_op_q.set);
     busy_set_o[3] = 16'(s4_op_q.set);
+  end
+
+  // kept apart from busy_set_o, whose entry 0 depends on the offered mshr op
+  always_comb begin
+    stage_set_valid_o = {
+      s4_valid_q && s4_op_q.kind != OP_CREDIT,
+      s3_valid_q && s3_op_q.kind != OP_CREDIT,
+      s2_valid_q && s2_op_q.kind != OP_CREDIT
+    };
+    stage_set_o = '0;
+    stage_set_o[0] = 16'(s2_op_q.set);
+    stage_set_o[1] = 16'(s3_op_q.set);
+    stage_set_o[2] = 16'(s4_op_q.set);
   end
 
   // reset walk
@@ -423,6 +496,12 @@ module svl2_tagpipe #(
   logic                       s3_mshr_free;
   logic                       s3_wait_free;
   logic                       s3_part_ok;
+  logic                       s3_token_ok;
+  logic                       s3_gate;
+  logic                       s4_plain;
+  logic                       s4_credited;
+  logic                       mshr_avail;
+  logic                       wait_avail;
   logic       [Cfg.cores-1:0] s3_self;
   way_entry_t                 s3_new_entry;
   logic                       s3_upd_install;
@@ -434,11 +513,29 @@ module svl2_tagpipe #(
 
   assign lock_line_o = s3_op_q.req.line;
   assign s3_self = core_mask(s3_op_q.is_core, s3_op_q.core);
-  assign s3_part_ok = part_admit_ok_i[s3_op_q.req.part[PartBits-1:0]];
 
-  // s4 takes an mshr or a wait entry this cycle that the registered counts do not show yet
-  assign s3_mshr_free = free_mshr_count_i > MshrCountBits'(s4_valid_q && s4_dec_q.alloc);
-  assign s3_wait_free = free_wait_count_i > WaitCountBits'(s4_valid_q && s4_dec_q.wait_valid);
+  // S4 takes or gives back an mshr or a wait entry this cycle that the registered counts do
+  // not show yet. A credited request uses its reservation, keeps it while it waits and
+  // gives back what it did not use.
+  assign s4_credited = s4_valid_q && s4_op_q.credited;
+  assign s4_plain = s4_valid_q && !s4_op_q.credited;
+  assign mshr_avail = (MshrCountBits + 1)'(free_mshr_count_i) +
+      (MshrCountBits + 1)'(s4_credited && !s4_dec_q.alloc && !s4_dec_q.wait_valid) >
+      (MshrCountBits + 1)'(rsv_mshr_count_i) + (MshrCountBits + 1)'(s4_plain && s4_dec_q.alloc);
+  assign wait_avail = (WaitCountBits + 1)'(free_wait_count_i) +
+      (WaitCountBits + 1)'(s4_credited && !s4_dec_q.wait_valid) >
+      (WaitCountBits + 1)'(rsv_wait_count_i) +
+      (WaitCountBits + 1)'(s4_plain && s4_dec_q.wait_valid);
+
+  // A new request of a partition whose retries wait too long gets no mshr, wait entry or
+  // token, so that the credits are served first. A credited request is always admitted.
+  assign s3_gate = s3_op_q.fresh && retry_gate_i[s3_op_q.req.part[PartBits-1:0]];
+  assign s3_mshr_free = s3_op_q.credited || (mshr_avail && !s3_gate);
+  assign s3_wait_free = s3_op_q.credited ||
+      (wait_avail && !s3_gate && !(s3_op_q.fresh && wait_hold_i));
+  assign s3_part_ok = s3_op_q.credited ||
+      (part_admit_i[s3_op_q.req.part[PartBits-1:0]] && !s3_gate);
+  assign s3_token_ok = s3_op_q.credited || (token_ok_i[s3_op_q.req.part[PartBits-1:0]] && !s3_gate);
 
   svl2_tagpipe_decide #(
       .Cfg(Cfg)
@@ -466,6 +563,7 @@ module svl2_tagpipe #(
       .mshr_free_i    (s3_mshr_free),
       .wait_free_i    (s3_wait_free),
       .part_ok_i      (s3_part_ok),
+      .token_ok_i     (s3_token_ok),
       .rsp_valid_o    (s3_dec.rsp_valid),
       .rsp_op_o       (s3_dec.rsp_op),
       .rsp_has_data_o (s3_dec.rsp_has_data),
@@ -687,6 +785,28 @@ module svl2_tagpipe #(
   assign retry_part_o = s4_op_q.req.part;
   assign retry_src_o = s4_op_q.req.src;
 
+  // admission events for the credit, quota and token units
+  always_comb begin
+    adm_s4_o = '0;
+    if (s4_valid_q) begin
+      adm_s4_o.credited = s4_op_q.credited;
+      adm_s4_o.alloc = s4_dec_q.alloc;
+      adm_s4_o.takeover = s4_dec_q.takeover;
+      adm_s4_o.wait_entry = s4_dec_q.wait_valid;
+      adm_s4_o.fill = (s4_dec_q.alloc || s4_dec_q.takeover) && s4_dec_q.needs_fill;
+      adm_s4_o.done = s4_dec_q.done;
+      adm_s4_o.mshr = MaxMshrIdBits'(s4_mshr);
+      adm_s4_o.part = s4_op_q.req.part;
+    end
+    adm_s3_o = '0;
+    if (s3_valid_q && s3_op_q.kind == OP_REQ && !s3_op_q.credited && !s3_gate) begin
+      adm_s3_o.alloc = 1'b1;
+      adm_s3_o.wait_entry = !(s3_op_q.fresh && wait_hold_i);
+      adm_s3_o.fill = !s3_hit_q;
+      adm_s3_o.part = s3_op_q.req.part;
+    end
+  end
+
   // grant entry and response slot counters
   logic [Cfg.cores-1:0] s1_rsv_grant;
   logic [Cfg.cores-1:0] s1_rsv_rsp;
@@ -733,11 +853,24 @@ module svl2_tagpipe #(
 
   no_op_before_init_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !s1_valid);
+  logic s2_holds_set_a;
+  logic s3_holds_set_a;
+  logic s4_holds_set_a;
+  assign s2_holds_set_a = s2_valid_q && s2_op_q.kind != OP_CREDIT;
+  assign s3_holds_set_a = s3_valid_q && s3_op_q.kind != OP_CREDIT;
+  assign s4_holds_set_a = s4_valid_q && s4_op_q.kind != OP_CREDIT;
   one_op_per_set_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s2_valid_q && s3_valid_q && s2_op_q.set == s3_op_q.set) &&
-      !(s2_valid_q && s4_valid_q && s2_op_q.set == s4_op_q.set) &&
-      !(s3_valid_q && s4_valid_q && s3_op_q.set == s4_op_q.set));
+      !(s2_holds_set_a && s3_holds_set_a && s2_op_q.set == s3_op_q.set) &&
+      !(s2_holds_set_a && s4_holds_set_a && s2_op_q.set == s4_op_q.set) &&
+      !(s3_holds_set_a && s4_holds_set_a && s3_op_q.set == s4_op_q.set));
+  credited_never_retried_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_op_q.credited |-> !(s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY));
+  credit_pass_answered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_op_q.kind == OP_CREDIT |-> s4_dec_q.rsp_valid &&
+      s4_dec_q.rsp_op == RSP_CREDIT && !s4_dec_q.upd_en && !s4_dec_q.touch);
   grant_has_reservation_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> s4_op_q.rsv_grant && s4_op_q.rsv_rsp);

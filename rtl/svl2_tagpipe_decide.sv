@@ -32,6 +32,7 @@ module svl2_tagpipe_decide #(
     input logic mshr_free_i,
     input logic wait_free_i,
     input logic part_ok_i,
+    input logic token_ok_i,
 
     // response and data
     output logic                  rsp_valid_o,
@@ -163,9 +164,10 @@ module svl2_tagpipe_decide #(
           rsp_op_o = RSP_RETRY;
         end
 
-        // a request-line replay reuses its holder instead of a free mshr
+        // a request-line replay reuses its holder instead of a free mshr; a miss also needs a
+        // token
         if (transaction) begin
-          if (part_ok_i && (replay_i || mshr_free_i)) begin
+          if (part_ok_i && (replay_i || mshr_free_i) && (hit_i || token_ok_i)) begin
             alloc_o = !replay_i;
             takeover_o = replay_i;
             replay_done_o = 1'b0;
@@ -251,6 +253,11 @@ module svl2_tagpipe_decide #(
 
       OP_SCRUB: begin
         data_kind_o = way_valid_i ? DATA_WRITE : DATA_NONE;
+      end
+
+      OP_CREDIT: begin
+        rsp_valid_o = 1'b1;
+        rsp_op_o = RSP_CREDIT;
       end
 
       default: begin

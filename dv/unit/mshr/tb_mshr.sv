@@ -1518,7 +1518,7 @@ module tb_mshr #(
       found = -1;
       for (int m = 0; m < M; m++) begin
         if (ent[m].busy && ent[m].vic && ent[m].wbuf_need && !ent[m].wbuf_held
-            && ent[m].vic_line == wbuf_req_line_o && ent[m].vic_part == wbuf_req_part_o) begin
+            && ent[m].vic_line == wbuf_req_line_o && ent[m].req.part == wbuf_req_part_o) begin
           found = m;
         end
       end

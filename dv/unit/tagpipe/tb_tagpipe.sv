@@ -85,13 +85,16 @@ module tb_tagpipe #(
     TxnTakeover,
     TxnAlloc,
     TxnRetryQuota,
-    TxnRetryMshr
+    TxnRetryMshr,
+    TxnRetryToken
   } txn_act_e;
 
   typedef struct {
     int replay;
     int part_ok;
     int mshr_free;
+    int fill;
+    int token_ok;
     txn_act_e act;
     string name;
   } txn_row_t;
@@ -135,12 +138,14 @@ module tb_tagpipe #(
     req_table.push_back(r);
   endfunction
 
-  function automatic void add_txn(int replay, int part_ok, int mshr_free, txn_act_e act,
-                                  string name);
+  function automatic void add_txn(int replay, int part_ok, int mshr_free, int fill, int token_ok,
+                                  txn_act_e act, string name);
     txn_row_t r;
     r.replay = replay;
     r.part_ok = part_ok;
     r.mshr_free = mshr_free;
+    r.fill = fill;
+    r.token_ok = token_ok;
     r.act = act;
     r.name = name;
     txn_table.push_back(r);
@@ -181,11 +186,14 @@ module tb_tagpipe #(
     add_req(0, 1, 0, Any, Any, Any, 0, 1, ActWaitPinned, GkNone, SNP_INV, "miss_pinned_wait");
     add_req(0, Any, 0, Any, Any, Any, 0, Any, ActRetry, GkNone, SNP_INV, "miss_no_way_retry");
 
-    add_txn(1, 1, Any, TxnTakeover, "takeover");
-    add_txn(1, 0, Any, TxnRetryQuota, "takeover_refused");
-    add_txn(0, 0, Any, TxnRetryQuota, "alloc_refused_quota");
-    add_txn(0, 1, 1, TxnAlloc, "alloc");
-    add_txn(0, 1, 0, TxnRetryMshr, "alloc_no_mshr");
+    //      replay part mshr fill token
+    add_txn(1, 0, Any, Any, Any, TxnRetryQuota, "takeover_refused");
+    add_txn(1, 1, Any, 1, 0, TxnRetryToken, "takeover_no_token");
+    add_txn(1, 1, Any, Any, Any, TxnTakeover, "takeover");
+    add_txn(0, 0, Any, Any, Any, TxnRetryQuota, "alloc_refused_quota");
+    add_txn(0, 1, 0, Any, Any, TxnRetryMshr, "alloc_no_mshr");
+    add_txn(0, 1, 1, 1, 0, TxnRetryToken, "alloc_no_token");
+    add_txn(0, 1, 1, Any, Any, TxnAlloc, "alloc");
 
     add_wr(1, Any, Any, Any, WrPark, "write_park");
     add_wr(0, 1, 1, 1, WrAccept, "writeback_owner");
@@ -286,7 +294,19 @@ module tb_tagpipe #(
   svl2_line_t scrub_line;
   logic scrub_ready;
   logic [Parts-1:0][Ways-1:0] part_ways;
-  logic [Parts-1:0] part_admit_ok;
+  logic [Parts-1:0] part_admit;
+  logic [Parts-1:0] token_ok;
+  logic [Parts-1:0] retry_pending;
+  logic wait_hold;
+  logic [MshrCountBits-1:0] rsv_mshr_count;
+  logic [WaitCountBits-1:0] rsv_wait_count;
+  logic credit_valid;
+  part_id_t credit_part;
+  requester_t credit_src;
+  logic credit_ready;
+  logic credit_requeue;
+  svl2_adm_event_t adm_s4;
+  svl2_adm_hint_t adm_s3;
   logic [Parts-1:0][OccBits-1:0] part_occ;
   logic miss_valid;
   part_id_t miss_part;
@@ -343,13 +363,25 @@ module tb_tagpipe #(
       .scrub_line_i      (scrub_line),
       .scrub_ready_o     (scrub_ready),
       .part_ways_i       (part_ways),
-      .part_admit_ok_i   (part_admit_ok),
       .part_occ_o        (part_occ),
       .miss_valid_o      (miss_valid),
       .miss_part_o       (miss_part),
       .retry_valid_o     (retry_valid),
       .retry_part_o      (retry_part),
-      .retry_src_o       (retry_src)
+      .retry_src_o       (retry_src),
+      .part_admit_i      (part_admit),
+      .token_ok_i        (token_ok),
+      .retry_gate_i      (retry_pending),
+      .wait_hold_i       (wait_hold),
+      .rsv_mshr_count_i  (rsv_mshr_count),
+      .rsv_wait_count_i  (rsv_wait_count),
+      .credit_valid_i    (credit_valid),
+      .credit_part_i     (credit_part),
+      .credit_src_i      (credit_src),
+      .credit_ready_o    (credit_ready),
+      .credit_requeue_o  (credit_requeue),
+      .adm_s4_o          (adm_s4),
+      .adm_s3_o          (adm_s3)
   );
 
   // address helpers
@@ -420,7 +452,8 @@ module tb_tagpipe #(
   typedef enum int {
     SrcPort,
     SrcScrub,
-    SrcMshr
+    SrcMshr,
+    SrcCredit
   } src_e;
 
   typedef struct {
@@ -433,6 +466,8 @@ module tb_tagpipe #(
     int mshr;
     bit replay;
     bit rsv;
+    bit credited;
+    bit fresh;
     cores_t keep;
     bit sdirty;
     int way;
@@ -498,6 +533,8 @@ module tb_tagpipe #(
     t.mshr = 0;
     t.replay = 0;
     t.rsv = 0;
+    t.credited = 0;
+    t.fresh = 0;
     t.keep = '0;
     t.sdirty = 0;
     t.way = 0;
@@ -548,10 +585,12 @@ module tb_tagpipe #(
   bit directed;
   svl2_port_op_t script[$];
   string row_of_line[line_addr_t];
-  // entries the mshr unit holds back from the free counts (retry credit reservations)
+  // retry credit reservations: random ones, and those of credited requests in flight
   int reserve_mshr;
   int reserve_wait;
   bit reserve_mode;
+  int hold_mshr;
+  int hold_wait;
 
   // snoop unit
   cores_t req_pend[Mshrs];
@@ -579,6 +618,12 @@ module tb_tagpipe #(
   longint parked_due[$];
   ways_t part_ways_ref[Parts];
   bit part_admit_ref[Parts];
+  bit token_ref[Parts];
+  bit pending_ref[Parts];
+  bit wait_hold_ref;
+  bit offer_credit;
+  part_id_t offer_credit_part;
+  requester_t offer_credit_src;
 
   localparam int OfferVread = 0;
   localparam int OfferFill = 1;
@@ -708,7 +753,7 @@ module tb_tagpipe #(
     end
   endfunction
 
-  function automatic exp_t predict(top_t op, int s4_alloc, int s4_wait);
+  function automatic exp_t predict(top_t op, int s4_mshr_delta, int s4_wait_delta);
     exp_t e;
     dir_way_t row[Ways];
     cores_t self;
@@ -726,6 +771,8 @@ module tb_tagpipe #(
     bit wait_free;
     bit mshr_free;
     bit part_ok;
+    bit token_ok_now;
+    bit gate;
 
     e = exp_none();
     self = self_of(op);
@@ -752,12 +799,22 @@ module tb_tagpipe #(
       victim = plru_pick(op.set, cand, 0, 0, Ways);
     end
 
+    // a credited request is always admitted; a new request of a partition with retries
+    // pending gets nothing that it would have to take
     lock_lookup(op.req.line, lhit, lidx, lvic);
-    mshr_count = int'(free_mshr_count) - s4_alloc;
-    wait_count = int'(free_wait_count) - s4_wait;
-    mshr_free = (mshr_count > 0);
-    wait_free = (wait_count > 0);
-    part_ok = part_admit_ref[op.req.part];
+    mshr_count = int'(free_mshr_count) - int'(rsv_mshr_count) + s4_mshr_delta;
+    wait_count = int'(free_wait_count) - int'(rsv_wait_count) + s4_wait_delta;
+    gate = op.fresh && retry_pending[op.req.part];
+    mshr_free = op.credited || (mshr_count > 0 && !gate);
+    wait_free = op.credited || (wait_count > 0 && !gate && !(op.fresh && wait_hold));
+    part_ok = op.credited || (part_admit[op.req.part] && !gate);
+    token_ok_now = op.credited || (token_ok[op.req.part] && !gate);
+    if (op.kind == OP_CREDIT) begin
+      e.row = "credit_pass";
+      e.rsp_valid = 1;
+      e.rsp_op = RSP_CREDIT;
+      return e;
+    end
 
     case (op.kind)
       OP_REQ: begin
@@ -833,16 +890,25 @@ module tb_tagpipe #(
                       txn_table[i].part_ok, part_ok
                   ) && field_match(
                       txn_table[i].mshr_free, mshr_free
+                  ) && field_match(
+                      txn_table[i].fill, r.act == ActTxnFill
+                  ) && field_match(
+                      txn_table[i].token_ok, token_ok_now
                   )) begin
                 t = txn_table[i];
                 tfound = 1;
               end
             end
             e.row = {e.row, "_", t.name};
-            if (t.act == TxnRetryMshr && int'(free_mshr_count) > 0) begin
+            if (t.act == TxnRetryMshr && !gate &&
+                int'(free_mshr_count) - int'(rsv_mshr_count) > 0) begin
               covered("bypass_mshr_taken_by_s4");
             end
-            if (t.act == TxnRetryQuota || t.act == TxnRetryMshr) begin
+            if (t.act == TxnRetryMshr && !gate && mshr_count > 0) begin
+              fail("reference: mshr refused with room");
+            end
+            if (gate && t.act != TxnAlloc && t.act != TxnTakeover) covered("gated_retry");
+            if (t.act == TxnRetryQuota || t.act == TxnRetryMshr || t.act == TxnRetryToken) begin
               e.rsp_valid = 1;
               e.rsp_op = RSP_RETRY;
             end else begin
@@ -870,9 +936,17 @@ module tb_tagpipe #(
           end
         endcase
         // the op would have waited on the count it saw, but s4 took that entry
-        if (!wait_free && int'(free_wait_count) > 0 &&
+        if (!wait_free && !gate && !(op.fresh && wait_hold) &&
+            int'(free_wait_count) - int'(rsv_wait_count) > 0 &&
             (lock || (!hit && !victim_ok && op.pinned != '0))) begin
           covered("bypass_wait_taken_by_s4");
+        end
+        if (op.credited) begin
+          if (e.alloc) covered("credited_alloc");
+          if (e.takeover) covered("credited_takeover");
+          if (e.wait_valid) covered("credited_wait");
+          if (e.grant) covered("credited_grant");
+          if (e.rsp_valid && e.rsp_op == RSP_RETRY) fail("reference: credited request retried");
         end
       end
 
@@ -1162,6 +1236,15 @@ module tb_tagpipe #(
       check(wr_outcome == e.wr && int'(wr_core) == op.core, {tag, ": write outcome"});
     end
 
+    // admission event
+    check(
+        adm_s4.credited == op.credited && adm_s4.alloc == e.alloc &&
+          adm_s4.takeover == e.takeover && adm_s4.wait_entry == e.wait_valid &&
+          adm_s4.fill == ((e.alloc || e.takeover) && e.needs_fill) && adm_s4.done == e.done &&
+          adm_s4.part == op.req.part,
+        {tag, ": admission event"});
+    if (e.alloc || e.takeover || e.done) check(int'(adm_s4.mshr) == idx, {tag, ": event mshr"});
+
     // events
     check(miss_valid == ((e.alloc || e.takeover) && e.needs_fill), {tag, ": miss event"});
     check(retry_valid == (e.rsp_valid && e.rsp_op == RSP_RETRY), {tag, ": retry event"});
@@ -1197,6 +1280,12 @@ module tb_tagpipe #(
     if (e.touch) plru_touch(op.set, e.way);
     if (e.occ_inc) occ_ref[op.req.part]++;
     if (e.occ_dec) occ_ref[e.occ_dec_part]--;
+
+    // a credited request gives back its reservation, and keeps the mshr one while it waits
+    if (op.credited) begin
+      hold_wait--;
+      if (!e.wait_valid) hold_mshr--;
+    end
 
     // counters: releases of unused reservations
     if (op.is_core) begin
@@ -1265,9 +1354,12 @@ module tb_tagpipe #(
 
   // arbiter of the specification
 
+  function automatic bit holds_set(top_t t, int set);
+    return t.valid && t.kind != OP_CREDIT && t.set == set;
+  endfunction
+
   function automatic bit set_in_pipe(int set);
-    return (stage2.valid && stage2.set == set) || (stage3.valid && stage3.set == set) ||
-        (stage4.valid && stage4.set == set);
+    return holds_set(stage2, set) || holds_set(stage3, set) || holds_set(stage4, set);
   endfunction
 
   function automatic bit credits_for(bit is_core, int core, bit need_grant, bit need_rsp);
@@ -1287,6 +1379,7 @@ module tb_tagpipe #(
     t.mshr = int'(m.mshr);
     t.replay = m.replay;
     t.rsv = m.rsv;
+    t.credited = (m.kind == OP_REQ) && m.req.credited;
     t.keep = m.snp_keep[Cores-1:0];
     t.sdirty = m.snp_dirty;
     t.way = int'(m.way);
@@ -1312,6 +1405,22 @@ module tb_tagpipe #(
     t.core = int'(p.req.src);
     t.rsv = t.is_core;
     t.rsv_grant = t.is_core && !write;
+    t.rsv_rsp = t.is_core;
+    t.credited = !write && p.req.credited;
+    t.fresh = !write && !p.req.credited;
+    return t;
+  endfunction
+
+  function automatic top_t op_from_credit(part_id_t part, requester_t src);
+    top_t t = top_none();
+    t.valid = 1;
+    t.src = SrcCredit;
+    t.kind = OP_CREDIT;
+    t.req.src = src;
+    t.req.part = part;
+    t.is_core = int'(src) < Cores;
+    t.core = int'(src);
+    t.rsv = t.is_core;
     t.rsv_rsp = t.is_core;
     return t;
   endfunction
@@ -1366,6 +1475,9 @@ module tb_tagpipe #(
     reserve_mshr = 0;
     reserve_wait = 0;
     reserve_mode = 0;
+    hold_mshr = 0;
+    hold_wait = 0;
+    offer_credit = 0;
     storm = 0;
     directed = 0;
     model_init = 0;
@@ -1383,10 +1495,11 @@ module tb_tagpipe #(
   task automatic step();
     top_t accepted;
     bit   take_m;
+    bit   take_c;
     bit   take_s;
     bit   take_p;
-    int   s4_alloc;
-    int   s4_wait;
+    int   s4_mshr_delta;
+    int   s4_wait_delta;
 
     since_reset++;
 
@@ -1421,10 +1534,35 @@ module tb_tagpipe #(
       stage2.allowed = part_ways_ref[stage2.req.part];
     end
 
-    // s3 decision with the s4 takings of this cycle
-    s4_alloc = (stage4.valid && stage4.exp.alloc) ? 1 : 0;
-    s4_wait  = (stage4.valid && stage4.exp.wait_valid) ? 1 : 0;
-    if (stage3.valid) stage3.exp = predict(stage3, s4_alloc, s4_wait);
+    // s3 decision with what s4 takes and gives back in this cycle
+    s4_mshr_delta = 0;
+    s4_wait_delta = 0;
+    if (stage4.valid && stage4.credited) begin
+      if (!stage4.exp.alloc && !stage4.exp.wait_valid) s4_mshr_delta = 1;
+      if (!stage4.exp.wait_valid) s4_wait_delta = 1;
+    end else if (stage4.valid) begin
+      if (stage4.exp.alloc) s4_mshr_delta = -1;
+      if (stage4.exp.wait_valid) s4_wait_delta = -1;
+    end
+    if (stage3.valid) stage3.exp = predict(stage3, s4_mshr_delta, s4_wait_delta);
+
+    // what s3 may take, for the credit and token units
+    // (a new request that waits behind its partition's retries takes nothing)
+    if (stage3.valid && stage3.kind == OP_REQ && !stage3.credited &&
+        !(stage3.fresh && retry_pending[stage3.req.part])) begin
+      bit hit3 = 0;
+      for (int w = 0; w < Ways; w++) begin
+        if (dir[stage3.set][w].valid && int'(dir[stage3.set][w].tag) == line_tag(stage3.req.line))
+          hit3 = 1;
+      end
+      check(
+          adm_s3.alloc && adm_s3.wait_entry == !(stage3.fresh && wait_hold) &&
+            adm_s3.fill == !hit3 &&
+            adm_s3.part == stage3.req.part,
+          "s3 admission hint");
+    end else begin
+      check(adm_s3 == '0, "s3 admission hint without a request");
+    end
 
     // s4 results
     if (stage4.valid) begin
@@ -1432,12 +1570,13 @@ module tb_tagpipe #(
     end else begin
       check(
           !mshr_cmd_valid && !snoop_cmd.valid && !grant_wr_valid && !data_cmd_valid &&
-            !wr_valid && !miss_valid && !retry_valid,
+            !wr_valid && !miss_valid && !retry_valid && adm_s4 == '0,
           "s4 output without an op");
     end
 
-    // arbiter: mshr op, then scrub, then port, none on a set in s2 to s4
+    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s2 to s4
     take_m = 0;
+    take_c = 0;
     take_s = 0;
     take_p = 0;
     if (model_init && offer_mshr) begin
@@ -1446,29 +1585,47 @@ module tb_tagpipe #(
       if (!take_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
       if (take_m) accepted = t;
     end
-    if (model_init && offer_scrub && !take_m) begin
+    if (model_init && offer_credit && !take_m) begin
+      top_t t = op_from_credit(offer_credit_part, offer_credit_src);
+      take_c = credits_for(t.is_core, t.core, 0, 1);
+      if (take_c) accepted = t;
+      else covered("credit_held_for_slot");
+    end
+    if (model_init && offer_scrub && !take_m && !take_c) begin
       take_s = !set_in_pipe(offer_scrub_set);
       if (!take_s) covered("same_set_stall_scrub");
       if (take_s) accepted = op_from_scrub(offer_scrub_set, offer_scrub_way, offer_scrub_line);
     end
-    if (model_init && offer_port && !take_m && !take_s) begin
+    if (model_init && offer_port && !take_m && !take_c && !take_s) begin
       top_t t = op_from_port(offer_port_op);
       take_p = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
       if (!set_in_pipe(t.set) && !take_p) covered("port_held_for_credit");
       if (set_in_pipe(t.set)) covered("same_set_stall_port");
       if (take_p) accepted = t;
     end
-    if (offer_port && (take_m || take_s)) covered("port_lost_to_priority");
-    check(mshr_ready == take_m && scrub_ready == take_s && port_ready == take_p, $sformatf(
-          "ready mshr/scrub/port %0d%0d%0d, expected %0d%0d%0d",
-          mshr_ready,
-          scrub_ready,
-          port_ready,
-          take_m,
-          take_s,
-          take_p
-          ));
-    check(busy_valid[3:1] == {stage4.valid, stage3.valid, stage2.valid}, "busy set valid");
+    if (offer_port && (take_m || take_c || take_s)) covered("port_lost_to_priority");
+    check(
+        mshr_ready == take_m && credit_ready == take_c && scrub_ready == take_s &&
+          port_ready == take_p,
+        $sformatf(
+        "ready mshr/credit/scrub/port %0d%0d%0d%0d, expected %0d%0d%0d%0d",
+        mshr_ready,
+        credit_ready,
+        scrub_ready,
+        port_ready,
+        take_m,
+        take_c,
+        take_s,
+        take_p
+        ));
+    check(credit_requeue == (take_m && accepted.credited), "credited waiter leaves the pool");
+    check(
+        busy_valid[3:1] == {
+          stage4.valid && stage4.kind != OP_CREDIT,
+          stage3.valid && stage3.kind != OP_CREDIT,
+          stage2.valid && stage2.kind != OP_CREDIT
+          },
+        "busy set valid");
     if (stage2.valid) check(int'(busy_set[1]) == stage2.set, "busy set s2");
     if (stage3.valid) check(int'(busy_set[2]) == stage3.set, "busy set s3");
     if (stage4.valid) check(int'(busy_set[3]) == stage4.set, "busy set s4");
@@ -1479,7 +1636,8 @@ module tb_tagpipe #(
     if (stage4.valid) apply_s4(stage4);
 
     // reservations, acknowledges, response pops
-    if (take_m || take_s || take_p) begin
+    if (take_m && accepted.credited) hold_wait++;
+    if (take_m || take_c || take_s || take_p) begin
       accepted.id = op_ids++;
       if ($test$plusargs("trace")) begin
         $display("trace %0d accept %s src %0d line %0h core %0d", cycle, accepted.kind.name(),
@@ -1522,6 +1680,7 @@ module tb_tagpipe #(
       endcase
       offer_mshr = 0;
     end
+    if (take_c) offer_credit = 0;
     if (take_s) offer_scrub = 0;
     if (take_p) offer_port = 0;
 
@@ -1529,7 +1688,7 @@ module tb_tagpipe #(
     stage4 = stage3;
     stage3 = stage2;
     stage2 = top_none();
-    if (take_m || take_s || take_p) stage2 = accepted;
+    if (take_m || take_c || take_s || take_p) stage2 = accepted;
 
     stimulus();
   endtask
@@ -1733,12 +1892,28 @@ module tb_tagpipe #(
           end
           if (held.size() > 0) p.req.line = held[$urandom_range(held.size()-1)];
         end
+        // a credited resend carries a reservation, taken here when there is room for it; it
+        // goes to partition 0, whose way mask is never empty, because a request that can
+        // allocate nowhere is refused even with a reservation
+        if (!write && $urandom_range(5) == 0 && credit_room()) begin
+          p.req.credited = 1'b1;
+          p.req.part = '0;
+          hold_mshr++;
+          hold_wait++;
+        end
         // the port offers only with credits, except now and then to test the pipe's own check
-        if (credits_for(1, c, !write, 1) || $urandom_range(7) == 0) begin
+        if (credits_for(1, c, !write, 1) || $urandom_range(7) == 0 || p.req.credited) begin
           offer_port = 1;
           offer_port_op = p;
         end
       end
+    end
+
+    // credit passes
+    if (!directed && !offer_credit && $urandom_range(30) == 0) begin
+      offer_credit = 1;
+      offer_credit_part = part_id_t'($urandom_range(Parts - 1));
+      offer_credit_src = requester_t'($urandom_range(Cores - 1));
     end
 
     // scrub ops
@@ -1754,16 +1929,18 @@ module tb_tagpipe #(
     if (cycle % 128 == 0) storm = ($urandom_range(2) == 0);
     if (directed) begin
     end else if (storm) begin
-      int room_m = free_mshrs() - ((stage4.valid && stage4.exp.alloc) ? 1 : 0);
-      int room_w = WaitEntries - wait_used - ((stage4.valid && stage4.exp.wait_valid) ? 1 : 0);
+      int room_m = free_mshrs() - ((stage4.valid && stage4.exp.alloc) ? 1 : 0) - hold_mshr;
+      int room_w = WaitEntries - wait_used - ((stage4.valid && stage4.exp.wait_valid) ? 1 : 0) -
+          hold_wait;
       reserve_mshr = (room_m > 1) ? room_m - 1 : 0;
       reserve_wait = (room_w > 1) ? room_w - 1 : 0;
     end else if (!reserve_mode) begin
       reserve_mshr = 0;
       reserve_wait = 0;
     end else if ($urandom_range(3) == 0) begin
-      int room_m = free_mshrs() - ((stage4.valid && stage4.exp.alloc) ? 1 : 0);
-      int room_w = WaitEntries - wait_used - ((stage4.valid && stage4.exp.wait_valid) ? 1 : 0);
+      int room_m = free_mshrs() - ((stage4.valid && stage4.exp.alloc) ? 1 : 0) - hold_mshr;
+      int room_w = WaitEntries - wait_used - ((stage4.valid && stage4.exp.wait_valid) ? 1 : 0) -
+          hold_wait;
       reserve_mshr = (room_m > 0) ? $urandom_range(room_m) : 0;
       reserve_wait = (room_w > 0) ? $urandom_range(room_w) : 0;
     end
@@ -1772,13 +1949,30 @@ module tb_tagpipe #(
     if (!directed && $urandom_range(299) == 0) begin
       for (int p = 0; p < Parts; p++) begin
         int k = $urandom_range(9);
-        part_ways_ref[p] = (k < 5) ? '1 : (k < 9) ? ways_t'($urandom()) : '0;
+        part_ways_ref[p] = (k < 5 || (p == 0 && k == 9)) ? '1 :
+            (k < 9) ? (ways_t'($urandom()) | ways_t'(p == 0)) : '0;
       end
     end
     if (!directed && $urandom_range(199) == 0) begin
-      for (int p = 0; p < Parts; p++) part_admit_ref[p] = ($urandom_range(5) != 0);
+      for (int p = 0; p < Parts; p++) begin
+        part_admit_ref[p] = ($urandom_range(5) != 0);
+        token_ref[p] = ($urandom_range(5) != 0);
+        pending_ref[p] = ($urandom_range(7) == 0);
+      end
+      wait_hold_ref = ($urandom_range(7) == 0);
     end
   endtask
+
+  // room for one more credited request: every op in the pipe may still take an mshr and a
+  // wait entry
+  function automatic bit credit_room();
+    int busy = 0;
+    if (stage2.valid) busy++;
+    if (stage3.valid) busy++;
+    if (stage4.valid) busy++;
+    return (free_mshrs() - reserve_mshr - hold_mshr - busy > 0) &&
+        (WaitEntries - wait_used - reserve_wait - hold_wait - busy > 0);
+  endfunction
 
   // inputs change on the falling edge, from the model state and the design's lookup requests
 
@@ -1797,8 +1991,14 @@ module tb_tagpipe #(
     scrub_set <= SetBits'(offer_scrub_set);
     scrub_way <= WayBits'(offer_scrub_way);
     scrub_line <= offer_scrub_line;
-    free_mshr_count <= MshrCountBits'(free_mshrs() - reserve_mshr);
-    free_wait_count <= WaitCountBits'(WaitEntries - wait_used - reserve_wait);
+    free_mshr_count <= MshrCountBits'(free_mshrs());
+    free_wait_count <= WaitCountBits'(WaitEntries - wait_used);
+    rsv_mshr_count <= MshrCountBits'(reserve_mshr + hold_mshr);
+    rsv_wait_count <= WaitCountBits'(reserve_wait + hold_wait);
+    credit_valid <= offer_credit;
+    credit_part <= offer_credit_part;
+    credit_src <= offer_credit_src;
+    wait_hold <= wait_hold_ref;
     alloc_idx <= MshrBits'(lowest_free_mshr());
     for (int m = 0; m < Mshrs; m++) snp_pending[m] <= req_pend[m] | vic_pend[m];
     for (int c = 0; c < Cores; c++) begin
@@ -1808,7 +2008,9 @@ module tb_tagpipe #(
     end
     for (int p = 0; p < Parts; p++) begin
       part_ways[p] <= part_ways_ref[p];
-      part_admit_ok[p] <= part_admit_ref[p];
+      part_admit[p] <= part_admit_ref[p];
+      token_ok[p] <= token_ref[p];
+      retry_pending[p] <= pending_ref[p];
     end
     pin_lookup(int'(pin_set), pw, holder);
     pin_ways   <= pw;
@@ -1848,6 +2050,13 @@ module tb_tagpipe #(
       "miss_no_way_retry",
       "miss_alloc_no_mshr",
       "miss_alloc_refused_quota",
+      "miss_alloc_no_token",
+      "gated_retry",
+      "credit_pass",
+      "credit_held_for_slot",
+      "credited_alloc",
+      "credited_wait",
+      "credited_grant",
       "takeover",
       "write_park",
       "writeback_owner",
@@ -1904,11 +2113,14 @@ module tb_tagpipe #(
     wait (model_init);
     idle(1);
     for (int p = 0; p < Parts; p++) begin
-      part_ways_ref[p]  = '1;
+      part_ways_ref[p] = '1;
       part_admit_ref[p] = 1;
+      token_ref[p] = 1;
+      pending_ref[p] = 0;
     end
-    reserve_wait = 0;
-    reserve_mshr = 0;
+    wait_hold_ref = 0;
+    reserve_wait  = 0;
+    reserve_mshr  = 0;
     idle(40);
     check(!stage2.valid && !stage3.valid && !stage4.valid && !offer_port && !offer_mshr,
           "directed phase starts on an idle pipe");
@@ -1953,9 +2165,12 @@ module tb_tagpipe #(
     checks = 0;
     op_ids = 0;
     for (int p = 0; p < Parts; p++) begin
-      part_ways_ref[p]  = '1;
+      part_ways_ref[p] = '1;
       part_admit_ref[p] = 1;
+      token_ref[p] = 1;
+      pending_ref[p] = 0;
     end
+    wait_hold_ref = 0;
     reset_models();
     directed = 1;
 
