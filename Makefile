@@ -16,14 +16,14 @@ PYTHON ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit model synth pnr mutants clean help
+.PHONY: all ci lint lint-verilator lint-slang elab test unit model synth pnr mutants formal clean help
 
 all: lint elab test
 
 help:
 	@echo "make lint | elab | test [VARIANT=cpu|io] | unit | ci | model | synth | pnr | mutants"
 
-ci: lint elab unit test
+ci: lint elab unit mutants test
 
 lint: lint-verilator lint-slang
 
@@ -40,12 +40,12 @@ lint-slang:
 	  $(SLANG) -q -f rtl/svl2_$$v.f --top svl2_top || exit 1; \
 	done
 
-elab:
+elab: $(addprefix elab-,$(VARIANTS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for v in $(VARIANTS); do \
-	  echo "elab yosys $$v"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$v.log -c syn/elab.tcl -- rtl/svl2_$$v.f || exit 1; \
-	done
+	@echo "elab yosys $*"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/svl2_$*.f
 
 test:
 	$(PYTHON) dv/run_tests.py --variant $(VARIANT) --build $(BUILD)/dv --jobs $(JOBS) $(if $(SEEDS),--seeds $(SEEDS))

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench per configuration and run the test list."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+CONFIGS = {"small": "CfgSmall", "full": "CfgFull"}
+SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv"]
+
+
+def read_list(path):
+    tests = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 5:
+            sys.exit(f"{path}:{number}: expected name | config | seed | plusargs | expected")
+        name, config, seed, plusargs, expected = fields
+        if config not in CONFIGS:
+            sys.exit(f"{path}:{number}: unknown config {config}")
+        known = None
+        if expected.startswith("known"):
+            known = expected.partition(":")[2].strip() or "known issue"
+        elif expected != "pass":
+            sys.exit(f"{path}:{number}: expected outcome must be pass or known: <reason>")
+        tests.append({"name": name, "config": config, "seed": int(seed),
+                      "plusargs": plusargs.split(), "known": known})
+    return tests
+
+
+def build(config, build_dir, rtl_list, jobs):
+    mdir = build_dir / config
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+           "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+           "--top-module", "svl2_tb_top", f"-DSVL2_CFG={CONFIGS[config]}", "-f", str(rtl_list),
+           "+incdir+dv/tb", *SOURCES, "--Mdir", str(mdir), "-o", "Vsvl2_tb",
+           "--output-split", "20000", "--output-split-cfuncs", "2000", "-j", str(jobs)]
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+    log = build_dir / f"build_{config}.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    binary = mdir / "Vsvl2_tb"
+    if result.returncode != 0 or not binary.exists():
+        return None, log
+    return binary, log
+
+
+def run(test, binary, log_dir, timeout, extra):
+    log = log_dir / f"{test['name']}.log"
+    seed = test["seed"]
+    cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}",
+           *test["plusargs"], *extra]
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return "FAIL", f"timed out after {timeout} s", log
+    text = log.read_text(errors="replace")
+    metrics = re.findall(r"^METRIC .*$", text, re.M)
+    if re.search(r"^TEST PASSED", text, re.M) and code == 0:
+        return "PASS", "; ".join(metrics), log
+    if re.search(r"^TEST FAILED", text, re.M):
+        first = re.search(r"^\[\d+\] ERROR .*$", text, re.M)
+        return "FAIL", first.group(0) if first else "failed", log
+    return "FAIL", f"no verdict (exit code {code})", log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/dv", help="build and log folder")
+    parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--list", default=str(REPO / "dv/tests/cases/tests.txt"))
+    parser.add_argument("--rtl", default="rtl/svl2.f", help="RTL file list, from the repository root")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--plusargs", default="", help="added to every run")
+    parser.add_argument("--variant", default="cpu", choices=["cpu", "io"])
+    args = parser.parse_args()
+    if args.variant == "io":
+        # the io build's slave bridge is not built yet, so there is no io test to run
+        print("io variant: the io slave bridge is not built; no io test exists")
+        print("0 passed, 1 failed")
+        sys.exit(1)
+
+    build_dir = Path(args.build)
+    if not build_dir.is_absolute():
+        build_dir = REPO / build_dir
+    log_dir = build_dir / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    rtl_list = Path(args.rtl)
+    if not rtl_list.is_absolute():
+        rtl_list = REPO / rtl_list
+
+    tests = [t for t in read_list(args.list) if re.search(args.filter, t["name"])]
+    binaries = {}
+    for config in sorted({t["config"] for t in tests}):
+        binary, log = build(config, build_dir, rtl_list, args.jobs)
+        if binary is None:
+            print(f"build of {config} failed, see {log}")
+        binaries[config] = binary
+
+    def job(test):
+        binary = binaries[test["config"]]
+        if binary is None:
+            return test, "FAIL", "no binary", None
+        return (test, *run(test, binary, log_dir, args.timeout, args.plusargs.split()))
+
+    passed = failed = known = 0
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, verdict, detail, _ in pool.map(job, tests):
+            if test["known"] and verdict == "FAIL":
+                known += 1
+                print(f"KNOWN {test['name']}: known issue ({test['known']}): {detail}")
+            elif verdict == "PASS":
+                passed += 1
+                note = " (listed as a known issue)" if test["known"] else ""
+                print(f"PASS  {test['name']}{note} {detail}".rstrip())
+            else:
+                failed += 1
+                print(f"FAIL  {test['name']}: {detail}")
+    if known:
+        print(f"{known} known issues, not counted")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,63 @@
+SVL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# full: 1 MiB, 16 ways (make synth); pnr: 128 KiB, 8 ways (make pnr)
+SVL2_BUILD ?= full
+SVL2_TOP ?= svl2_top
+SVL2_FILE_LIST ?= rtl/svl2_cpu.f
+
+ifeq ($(filter full pnr,$(SVL2_BUILD)),)
+  $(error SVL2_BUILD must be full or pnr, not '$(SVL2_BUILD)')
+endif
+
+# file lists name sources relative to the repository root and nest with -f
+SVL2_SOURCES := $(shell cd $(SVL2_ROOT) && \
+  expand() { while read -r word rest; do \
+    case "$$word" in (-f) expand "$$rest" ;; (''|+*|-*|//*) ;; (*) echo "$(SVL2_ROOT)/$$word" ;; esac; \
+  done < "$$1"; }; expand $(SVL2_FILE_LIST))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SVL2_TOP)
+export DESIGN_NICKNAME = $(SVL2_TOP)
+export FLOW_VARIANT = $(SVL2_BUILD)
+export WORK_HOME ?= $(SVL2_ROOT)/build/syn/orfs
+
+export VERILOG_FILES = $(SVL2_SOURCES)
+export SDC_FILE = $(SVL2_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS is defined by the flow itself
+export SYNTH_HDL_FRONTEND = slang
+# no FSM extraction: flattened, the MSHR index registers (u_mshr.wb_owner_q, u_rd.fill_mshr_q)
+# look like state machines and their extraction runs for more than 20 minutes
+export SYNTH_ARGS = -noabc -nofsm
+export VERILOG_DEFINES = -D SVL2_ASAP7
+ifeq ($(SVL2_BUILD),pnr)
+  export VERILOG_DEFINES += -D SVL2_PNR
+endif
+
+# the RAM wrappers pick one macro kind per array from its depth and width, so each build
+# lists exactly the kinds it instantiates (data RAM, then tag RAM)
+ifeq ($(SVL2_BUILD),pnr)
+  SVL2_MACROS = fakeram7_256x256 fakeregfile_128x64
+else
+  SVL2_MACROS = fakeram7_2048x39 fakeregfile_128x64
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(SVL2_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SVL2_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# slow corner for synthesis and repair, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# no adder map: the platform one places HAxp5 cells, which its own don't-use list excludes
+export ADDER_MAP_FILE =
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# the platform macros have no layout view
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,55 @@
+FLOW_HOME ?= /opt/orfs/flow
+OPENSTA ?= sta
+OPENROAD ?= openroad
+
+# SYN_TOP names a unit to run it alone at its default (full) parameters; SYN_BUILD=pnr
+# synthesizes the layout build instead of the full one
+SYN_TOP ?= svl2_top
+SYN_BUILD ?= full
+SYN_NAME = $(SYN_TOP)_$(SYN_BUILD)
+SYN_DIR = $(BUILD)/syn
+SYN_WORK = $(abspath $(SYN_DIR))/orfs
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)
+
+SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) SVL2_TOP=$(SYN_TOP) \
+  NUM_CORES=$(JOBS)
+
+# liberty files of one corner, as the flow resolves them
+syn_libs = $$($(SYN_FLOW) SVL2_BUILD=$(1) print-$(2)_LIB_FILES | sed -n 's/^$(2)_LIB_FILES: //p')
+
+.PHONY: synth synth-timing pnr pnr-report
+
+synth:
+	@mkdir -p $(SYN_DIR)
+	@start=$$(date +%s); \
+	$(SYN_FLOW) SVL2_BUILD=$(SYN_BUILD) synth || exit 1; \
+	echo $$(( $$(date +%s) - start )) > $(SYN_DIR)/synth_$(SYN_NAME).seconds
+	@$(MAKE) --no-print-directory synth-timing
+
+# data pins only: SVL2_UNPLACED drops the unbuffered reset net (see constraints.sdc)
+synth-timing:
+	SVL2_UNPLACED=1 SVL2_TOP=$(SYN_TOP) SVL2_SDC=syn/constraints.sdc \
+	  SVL2_LIBS="$(call syn_libs,$(SYN_BUILD),WC)" \
+	  SVL2_NETLIST=$(SYN_RESULTS)/$(SYN_BUILD)/1_2_yosys.v \
+	  SVL2_SECONDS="$$(cat $(SYN_DIR)/synth_$(SYN_NAME).seconds 2>/dev/null)" \
+	  SVL2_REPORT=$(SYN_DIR)/synth_$(SYN_NAME).rpt \
+	  SVL2_PATHS=$(SYN_DIR)/synth_$(SYN_NAME)_paths.rpt \
+	  $(OPENSTA) -no_init -no_splash -exit syn/synth_timing.tcl \
+	  > $(SYN_DIR)/synth_$(SYN_NAME).log 2>&1 || { tail -20 $(SYN_DIR)/synth_$(SYN_NAME).log; exit 1; }
+	@cat $(SYN_DIR)/synth_$(SYN_NAME).rpt
+
+# layout of the pnr build; runs for an hour or more and never in ci
+pnr:
+	@mkdir -p $(SYN_DIR)
+	$(SYN_FLOW) SVL2_BUILD=pnr finish
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	SVL2_RESULTS=$(SYN_RESULTS)/pnr SVL2_REPORTS=$(SYN_REPORTS)/pnr SVL2_TOP=$(SYN_TOP) \
+	  SVL2_WC_LIBS="$(call syn_libs,pnr,WC)" SVL2_BC_LIBS="$(call syn_libs,pnr,BC)" \
+	  SVL2_REPORT=$(SYN_DIR)/pnr_$(SYN_TOP).rpt SVL2_PATHS=$(SYN_DIR)/pnr_$(SYN_TOP)_paths.rpt \
+	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_report.tcl \
+	  > $(SYN_DIR)/pnr_$(SYN_TOP).log 2>&1 || { tail -20 $(SYN_DIR)/pnr_$(SYN_TOP).log; exit 1; }
+	@cat $(SYN_DIR)/pnr_$(SYN_TOP).rpt
