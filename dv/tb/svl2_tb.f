@@ -1,0 +1,3 @@
++incdir+dv/tb
+dv/tb/svl2_tb_pkg.sv
+dv/tb/svl2_tb_top.sv
