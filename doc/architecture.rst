@@ -49,7 +49,7 @@ Units
        and ACK buffers, and the io bridge in the io build
    * - ``svl2_bank``
      - per bank
-     - Wrapper of the five units below
+     - Wrapper of the seven units below
    * - ``svl2_tagpipe``
      - per bank
      - Tag and directory RAM, input arbiter, stages S1 to S4 with the decision logic
@@ -59,8 +59,14 @@ Units
      - Victim choice by tree PLRU within the way mask and the pins, occupancy counts
    * - ``svl2_mshr``
      - per bank
-     - MSHRs, line locks and pins, wait pool (``svl2_wait_pool``), quotas, retry counters and
-       credit arbiter
+     - MSHRs, line locks and pins, wait pool (``svl2_wait_pool``)
+   * - ``svl2_quota``
+     - per bank
+     - MSHR use per partition and the registered PART_MSHR admission flags
+   * - ``svl2_credit``
+     - per bank
+     - Pending retries per partition and requester, retry gate, credit arbiter, credit offer
+       queue and the MSHR and wait-entry reservations
    * - ``svl2_snoop``
      - per bank
      - Snoop state per MSHR, snoop issue, response collection, grant tables
@@ -70,7 +76,10 @@ Units
    * - ``svl2_mem``
      - one
      - Read issue and fill return (``svl2_mem_rd``), write-back buffers with the pending-write
-       and failed-write tables (``svl2_mem_wbuf``), token buckets
+       and failed-write tables (``svl2_mem_wbuf``)
+   * - ``svl2_tokens``
+     - one
+     - Token buckets of PART_BW, write-back charges and the PART_BW_STALL flags
    * - ``svl2_csr``
      - one
      - APB registers, counters, error status and interrupt, maintenance sequencer
@@ -87,10 +96,9 @@ Port unit
 Each core link decodes REQ flits and resolves the request's partition from its override or
 PORT_PART. Read-class requests go into a FIFO per bank of ``rd_req_slots`` entries. Write-class
 requests are collected whole, with the WriteBack's two beats, in ``wr_req_slots`` line slots per
-core and queued per bank. A read credit is returned when the bank takes the request, and a
-write credit when the bank reports the write done. Only the head write of a core in each bank is
-in flight. A bank that parks it (``WR_PARK``) leaves it at the head, and the link offers it
-again after the bank's ``snprsp_seen`` pulse for that core. The link keeps the count of RSP and
+core and queued per bank. Only the head write of a core in each bank is in flight. A bank that
+parks it (``WR_PARK``) leaves it at the head, and the link offers it again after the bank's
+next ``snprsp_seen`` pulse for that core. The link keeps the count of RSP and
 SNP credits that the L1 has given, in 4-bit counters.
 
 Each bank has its own input arbiter over the heads of the cores' queues. A head is eligible
@@ -99,12 +107,13 @@ when its set is not among the bank's busy sets (the sets in S1 to S4) and the ba
 head that has waited more than 32 cycles first, oldest first, then a write before a read, and
 otherwise uses weighted round-robin with a budget of PORT_WEIGHT turns per core and round. Its
 choice is registered and offered to the bank in the next cycle, so a request spends two cycles
-in the port (flit register and arbitration register) before S1.
+in the port before S1, the first as its flit is written into its queue and the second in the
+arbitration register.
 
 Responses and snoops leave each bank through per-core queues. For each core the port picks
 between the two banks' heads round-robin, a whole message at a time, and sends one or two beats
-against the core's RSP or SNP credits. It sets the RSP ``bank`` field from the bank it took the
-message from. Snoop responses are buffered whole, ``snprsp_slots`` per core, and passed to their
+against the core's RSP or SNP credits. RSP leaves through one output register per core. The
+port sets the RSP ``bank`` field from the bank it took the message from. Snoop responses are buffered whole, ``snprsp_slots`` per core, and passed to their
 bank one per cycle per bank, round-robin over cores. ACKs are buffered, ``ack_slots`` per core,
 and routed by the bank bit of the grant ID. A bank accepts a snoop response and an ACK in every
 cycle.
@@ -164,7 +173,7 @@ is replayed at once.
 For timing, S3 does one compare per admission test. The admission inputs (each partition's
 below-minimum and below-ceiling flags, the sum of unused minimums of the other partitions and
 the free count) are registers that move by one step on each allocation and release. After a
-PART_MSHR write they are recomputed while admission pauses for a few cycles.
+PART_MSHR write they are recomputed while admission pauses.
 
 Tag row
 ~~~~~~~
@@ -356,17 +365,32 @@ request. The entries form singly linked FIFO lists, one per MSHR and wait kind. 
 waits on a lock or on a pinned set is appended to the tail of its holder's list in S4. WriteBack
 and Evict never enter the pool.
 
-Quotas and retry credits
-~~~~~~~~~~~~~~~~~~~~~~~~
+Quotas, retry credits and tokens
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The MSHR unit keeps, per partition, the MSHRs in use and the admission registers described for
-S3. It counts the RETRY answers of the bank per partition and requester (cores 0 to 3, io bridge
-4, maintenance sequencer 5). Its credit arbiter looks at one pending retry per cycle, chosen
-round-robin over partitions and then over requesters. When that partition passes admission with
-the reservations counted, and a wait entry and a response slot of the requester are free, it
-reserves an MSHR, a token and a wait entry and sends CREDIT. A credited resend uses the
-reservation and is charged to the reserved partition. S4 releases a reservation that the resend
-does not need.
+``svl2_quota`` keeps, per partition, the MSHRs in use and the admission registers described for
+S3. It charges a partition when S4 allocates an MSHR for it, moves the charge on a takeover and
+ends it on the rising edge of the entry's free flag from ``svl2_mshr``.
+
+``svl2_credit`` counts the RETRY answers of the bank per partition and requester (cores 0 to 3,
+io bridge 4, maintenance sequencer 5). Its credit arbiter looks at one pending retry per cycle,
+chosen round-robin over partitions and then over requesters. When that partition passes
+admission with the reservations counted, has a token, and a wait entry and a response slot of
+the requester are free, it reserves an MSHR and a wait entry and queues a credit pass in a
+two-entry offer queue, and ``svl2_tokens`` takes the token. The credit pass (``OP_CREDIT``) goes
+through the tag pipe after MSHR passes and ahead of scrubs and core requests, holds no set and
+sends CREDIT in S4. A credited resend uses the reservation and is charged to the reserved
+partition. A credited request that waits in the wait pool gives its reserved wait entry to the
+wait and reserves one again when it is replayed. S4 releases a reservation that the resend does
+not need. The retry gate of a partition closes when its pending retries have waited 32 cycles
+without a credit and opens with the next credit to it. ``wait_hold`` is raised when the
+arbiter is held only for want of a wait entry.
+
+``svl2_tokens`` holds each partition's bucket for the whole block. Its balance is a signed
+fixed-point number with 8 fraction bits, which gains TOKENS/256 each cycle up to BURST. A miss
+is admitted only with a balance of at least one token and takes one at admission. Bank 1's
+check counts a token that bank 0's miss takes in the same cycle. A write-back takes one from its
+partition without waiting, down to a floor of minus BURST.
 
 Snoop unit
 ----------
@@ -426,12 +450,12 @@ Memory unit
 ``svl2_mem`` serves both banks. Its read side takes each bank's read requests, picks the oldest
 across banks and issues AR with the ID of the bank and MSHR. It refuses a read whose line is in
 the bank's pending-write table. R beats go straight to the MSHR's line buffer, with an error flag
-for SLVERR or DECERR and a poison flag when the line is in the failed-write table. It reports one
-error event per failed fill. RREADY and BREADY stay high once the unit is out of reset.
+for SLVERR or DECERR and a poison flag when the line is in the failed-write table. RREADY and
+BREADY stay high once the unit is out of reset.
 
 Its write side holds ``wbufs`` write-back buffers per bank. A buffer is granted to an MSHR that
-asks for one if a pending-write entry is free, and the line enters the pending-write table at
-that moment. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data
+asks for one if a pending-write entry is free, and the line enters the pending-write table in
+the next cycle. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data
 winning. When the MSHR reports it done, a buffer with dirty data joins the send queue, and one
 without is freed and its pending entry dropped. Buffers are sent oldest first, with AWID from the
 bank and buffer, and a buffer whose line has an older pending write of the same line waits for
@@ -440,16 +464,10 @@ W beat. Its address stays in the pending-write table until B. Because an AWID ca
 before its B, each entry counts the earlier writes of its ID that are still unanswered, and a B
 response retires the oldest one.
 
-The pending-write table has ``2 * wbufs`` entries per bank. The failed-write table has
-``failed_wr_entries`` entries per bank. A B response with an error, or a write that carried
-poison, enters the line and raises an error event, or the overflow event when the table is full.
-A later write-back of the line answered OKAY without poison removes it, and FAILED_WR_CLEAR
-empties both tables.
-
-Each partition has a token bucket for the whole block. Its balance is a signed fixed-point
-number with 8 fraction bits, which gains TOKENS/256 each cycle up to BURST. A miss is admitted
-only with a balance of at least one token and takes one at admission. A write-back takes one
-from its partition without waiting, down to a floor of minus BURST.
+The failed-write table has ``failed_wr_entries`` entries per bank. A B response with an error,
+or a write that carried poison, enters the line and raises an error event, and the overflow
+event as well when the table is full. A later write-back of the line answered OKAY without
+poison removes it, and FAILED_WR_CLEAR empties both tables.
 
 Register unit and maintenance sequencer
 ---------------------------------------

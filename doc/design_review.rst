@@ -8,7 +8,8 @@ mid-operation, and they recomputed its budgets. Each row below is a case that fa
 as it stood, with its severity, the fix now in the architecture or the reason for none, and the
 test or run that covers it. Rows R1 to R15 come from the first review. Rows S1 to S6 come from a
 second review of the plan with those fixes in, and their fixes are part of the Saverne-L2
-Interface Specification and the Saverne-L2 Architecture Reference.
+Interface Specification and the Saverne-L2 Architecture Reference. Tests are named as in
+``dv/tests/cases/tests.txt`` and other runs by their make target.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -27,8 +28,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Grants carry a grant ID. Each bank keeps a grant table per core, written in S4 when it
        grants and cleared by the ACK, and a snoop waits while the target core's table holds its
        line.
-     - planned: directed test with RSP credits withheld from one core while another core's
-       request snoops it, and the protocol model
+     - ``grant_order_small``
    * - R2
      - A partition 3 miss is refused because the free MSHRs only cover partition 0's unused
        minimum. Only partitions 1 and 2 free MSHRs later, so partition 3 never gets a CREDIT and
@@ -37,14 +37,15 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Each bank has a credit arbiter that picks, round-robin over partitions, a pending retry
        whose partition now passes admission and for which a wait entry is free, and reserves
        before it credits. A miss whose allowed ways are all pinned waits on a pinning MSHR.
-     - planned: directed retry starvation test, and the formal progress bound
+     - ``retry_starvation_small``, ``retry_starvation_full`` and ``make unit-credit``
    * - R3
      - The wait pool has one free entry. Operation A takes it in S4 while operation B, on
        another set, sees it free in S3 and also decides to wait. The pool overflows.
      - Lost request
      - S3 counts every pooled resource that S4 takes or frees in the same cycle (MSHRs, wait
        entries, tokens and credit reservations).
-     - planned: tag pipe protocol model, and a random test with a two-entry wait pool
+     - ``wait_pool_small``, ``random_small_1`` to ``random_small_4`` and
+       ``make unit-tagpipe``
    * - R4
      - Fill A replaces victim V's tag while core 1's SnpInv V is unanswered, so V's presence is
        recorded nowhere. The MSHR is then taken over by a waiter on A and sends a snoop with the
@@ -52,8 +53,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Data corruption
      - The MSHR's victim record is V's directory state until the victim lock releases, and no
        MSHR is freed or taken over before that. The snoop ID carries a victim bit.
-     - planned: directed test with the victim's back-invalidation pending when the fill
-       returns and a waiter on the new line
+     - ``victim_fill_small`` and ``make unit-mshr``
    * - R5
      - Core 1's ReadUnique X receives core 0's dirty data through SnpInv and forwards it, but
        the L2 keeps the old X. Core 1 drops X silently and core 2 then reads stale data. An io
@@ -61,14 +61,14 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Data corruption
      - Dirty snoop data that is not a victim eviction is always written into the L2 with dirty
        set, in the pass that answers the request.
-     - planned: random test with silent clean drops, and an io read of an owned line
+     - ``dirty_forward_small`` and ``random_small_3``. The io read is not built.
    * - R6
      - A WriteBack that meets a full wait pool is answered RETRY, and a maintenance step refused
        for quota starves because freed MSHRs are reserved for cores.
      - Deadlock
      - WriteBack and Evict are never answered RETRY. The maintenance sequencer is a requester in
        the credit scheme.
-     - planned: CLEAN of ALL under full traffic with tight quotas
+     - Not built (maintenance operations)
    * - R7
      - A WriteBack of victim X is answered as stale while SnpInv X is still on its way to the
        same core. The L1 frees its buffer on the completion, answers the snoop with I and no
@@ -76,8 +76,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Data corruption
      - The L1 keeps a WriteBack's buffer until its completion. A write that meets a pending
        snoop to its own core is parked, as in S2.
-     - planned: directed test of a snoop that hits a line whose WriteBack is in flight, for a
-       victim lock and a request lock
+     - ``wb_race_small`` and ``wb_race_full``
    * - R8
      - The accelerator writes 16 bytes into a line whose fill returned SLVERR. The full-line
        write that merges them clears the poison, and core 2 reads 48 bytes of garbage as good
@@ -86,14 +85,14 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Data corruption
      - Poison is kept per 64-bit word as a reserved check pattern, travels on RSP, WriteBack and
        SNPRSP, and is cleared only when a whole word is written with good data.
-     - planned: directed poison propagation tests for cores and io
+     - ``poison_small``. The io half is not built.
    * - R9
      - A dirty victim's write-back gets SLVERR. A later read of the line fetches the old copy
        from memory with OKAY and delivers stale data without poison.
      - Data corruption
      - A failed or poisoned write-back enters a failed-write table per bank, and a later fill of
        the line is installed poisoned. Overflow sets a sticky error.
-     - planned: directed write-back error test
+     - ``wb_error_small`` and ``make unit-mem``
    * - R10
      - Core 1's request is retried for partition 1, and software then moves core 1 to partition
        2. The credited resend is stamped partition 2, so it either exceeds partition 2's ceiling
@@ -101,14 +100,15 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Isolation, deadlock
      - RETRY names the partition charged, the resend carries it as its override, and a credited
        request is charged to the reserved partition.
-     - planned: directed PORT_PART change with retries pending
+     - ``port_part_change_small``, ``quota_small``, ``quota_full``, ``reg_traffic_small``,
+       ``reg_traffic_full`` and ``make unit-credit``
    * - R11
      - Write-back buffers held until B live about 55 cycles. At 0.25 dirty victims per cycle
        per bank that needs 14 buffers, and with 8 a write stream reaches 58% of the port.
      - Target missed
      - A write-back buffer holds data only until its last W beat, and the address waits for B in
        a pending-write table. An MSHR waits for a buffer without holding the pipe.
-     - planned: streaming dirty-miss bandwidth measurement
+     - ``stream_dirty_full``, a known issue at 0.444 lines per cycle against the limit of 0.5
    * - R12
      - With tokens 64:32:16:16 and four reserved MSHRs each, throttled partitions park MSHRs
        while they wait for tokens, and the shares come out 36/32/16/16% instead of
@@ -116,28 +116,29 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Target missed
      - A miss takes its token at admission, so a throttled partition holds no MSHR. The
        fairness test sets ceilings that cover each partition's rate times the miss lifetime.
-     - planned: fairness tests at 4:2:1:1 and at equal weights
+     - ``fairness_weighted_full``, ``fairness_equal_full`` and ``make unit-credit``.
+       ``fairness_weighted_deep_full`` is a known issue at 11.2% from its share against 5%.
    * - R13
      - A credited miss holds a reserved MSHR idle through the credit round trip, about 66 cycles
        in all, which gives 16/66 = 0.485 lines per cycle against 0.5.
      - Performance
      - No change. The loss is small and is measured. If the measurement falls short, a credit
        can be sent as soon as the freeing MSHR's fill data has arrived.
-     - planned: streaming bandwidth measurement with retries
+     - ``stream_retry_full``, a known issue at 0.328 lines per cycle against 0.5
    * - R14
      - The S3 quota decision chains an add, a max, a seven-input sum and a compare, about
        3.45 ns against 2.8 ns.
      - Timing
      - The admission inputs are registers updated by one step on each allocation and release,
        and recomputed after a PART_MSHR write while admission pauses.
-     - planned: make synth timing report
+     - ``make synth-timing``
    * - R15
      - The 128 KiB pnr build keeps full-size buffers in flops, about 57,000 cells, past the
        40,000-cell limit for a whole-block layout.
      - Area
      - The pnr build cuts MSHRs, write-back buffers and wait entries. If it is still too large,
        layout runs unit by unit from the same configuration and SDC.
-     - planned: make pnr
+     - ``make pnr`` and ``make pnr-report``
    * - S1
      - Dirty line V with no L1 holder is picked as a victim, and its lock releases once its data
        is in a write-back buffer. Before the fill replaces V's tag, core 1 hits V and is granted
@@ -149,8 +150,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
        directory state into the MSHR's victim record. A line enters the pending-write table
        when its write-back buffer is granted and stays until B, and no read of it is issued
        meanwhile.
-     - planned: directed test of a victim dirty in the L2 with no L1 holder, read again before
-       and after the fill with AWREADY held low
+     - ``victim_reaccess_small`` and ``make unit-mem``
    * - S2
      - Core 0 holds a spinlock in line X and evicts X with a WriteBack, while cores 1 to 3 spin
        on X with ReadUnique. The WriteBack waits for X's lock, and each waiter takes over the
@@ -161,7 +161,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
        transaction has an unanswered snoop to the writer's own core, and otherwise it is
        processed at once against the tag row. A parked write waits for one snoop response of
        its own core.
-     - planned: directed spinlock hand-over test with a WriteBack of the contended line
+     - ``wb_progress_small``
    * - S3
      - Line X is dirty in core 0 and the accelerator writes bytes 0 to 15 of X. The bridge
        recalls and merges X, and before its separate full-line write core 0 reads X again and
@@ -171,7 +171,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - The recall, the merge and the write are one transaction that keeps the line's MSHR lock
        from the recall until the merged data is in the L2. This belongs to the io build, which
        is not built yet.
-     - planned: io partial write racing a core store to another byte of the line
+     - Not built (io build)
    * - S4
      - Core 0 sends eight misses to bank 0 while its grant table is empty, so all are admitted.
        The fills return while its ACKs are delayed, and the fifth grant finds every entry in
@@ -182,8 +182,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Grant entries and response slots are reserved when an operation enters S1 and never
        held across a miss. A fill without a reservation installs the line and leaves the grant
        to a later grant pass, so another core's completion can pass a blocked one.
-     - planned: directed test with eight misses and ACKs held back, and a per-core miss
-       bandwidth measurement
+     - ``grant_entries_small`` and ``grant_entries_full``
    * - S5
      - The tag RAM is 1R1W, but the platform was taken to have only one-port macros, which
        would halve the pipe rate and miss the 0.9 lines per cycle target. Flops for the 572,000
@@ -192,8 +191,7 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Not a fault. The platform has 1R1W register-file macros (fakeregfile), and the tag and
        directory RAM maps onto them. Only the data RAM is single-port, with one access per
        cycle.
-     - planned: make synth with the tag RAM on fakeregfile macros, and the throughput
-       measurement
+     - ``make synth`` and ``throughput_full``
    * - S6
      - Partitions 0 to 3 have minimums of 4, which add up to 16 and are accepted. Partition 4
        has minimum 0. When it misses in an idle cache, its use is not below its minimum and the
@@ -201,5 +199,4 @@ Interface Specification and the Saverne-L2 Architecture Reference.
      - Deadlock
      - A PART_MSHR write is refused with PSLVERR when the minimums would add up to more than the
        MSHRs per bank minus one, so one MSHR always stays unreserved.
-     - planned: register test of the refused write, and a miss of a minimum-0 partition with
-       every other minimum set
+     - ``mshr_limits_small``, ``quota_small``, ``quota_full`` and ``make unit-credit``

@@ -22,9 +22,10 @@ Configuration
 
 The top-level parameter ``Cfg`` of type ``svl2_cfg_t`` sets every size. Package ``svl2_pkg``
 defines the builds below. The cpu build is ``CfgFull`` and the io build is ``CfgFullIo``, which
-differs from it only in ``io_enable``. ``CfgDefault`` is ``CfgFullIo`` when the macro
-``SVL2_IO`` is defined (file list ``rtl/svl2_io.f``) and ``CfgFull`` otherwise
-(``rtl/svl2_cpu.f``). ``CfgPnr`` is the build taken through layout. ``CfgSmall`` is a
+differs from it only in ``io_enable``. ``CfgDefault`` is ``CfgPnr`` when the macro ``SVL2_PNR``
+is defined, ``CfgFullIo`` when ``SVL2_IO`` is defined (file list ``rtl/svl2_io.f``) and
+``CfgFull`` otherwise (``rtl/svl2_cpu.f``). ``CfgPnr`` is the build taken through layout, and the
+layout flow defines ``SVL2_PNR``, which takes precedence over ``SVL2_IO``. ``CfgSmall`` is a
 simulation build small enough to force evictions, races and full pools, and ``CfgFormal`` is the
 size of the formal proofs.
 
@@ -716,12 +717,12 @@ and each credit signal pulses at most once per cycle.
      - ReadShared, ReadUnique, CleanUnique
      - L2
      - ``rd_req_slots``
-     - The request enters its bank's pipe
+     - The bank has accepted the request
    * - ``core_req_wr_credit_o``
      - WriteBack, Evict
      - L2
      - ``wr_req_slots``
-     - The write has completed in its bank
+     - The bank has queued the write's COMP
    * - ``core_snprsp_credit_o``
      - SNPRSP
      - L2
@@ -1101,7 +1102,8 @@ the other present cores are those with a presence bit other than ``c``'s.
      - COMP
      - ``c`` no longer present, and no longer exclusive if it was
    * - ReadShared, ReadUnique, CleanUnique
-     - Refused for want of an MSHR, a wait entry, MSHR quota or memory token
+     - Refused for want of an MSHR, a wait entry, MSHR quota or memory token, or by the retry
+       gate
      - None
      - RETRY naming the partition charged
      - Unchanged
@@ -1193,8 +1195,10 @@ its minimum or the bank's free MSHRs exceed the sum of the unused minimums of th
 partitions. An unused minimum is the minimum less the use, or zero if the use is larger. MSHRs
 reserved for retry credits count as used by their partition. The sum of the minimums must stay
 at most ``mshrs - 1``, so one MSHR is never reserved, and a PART_MSHR write that breaks this is
-refused. After a PART_MSHR write, admission pauses for a few cycles while the bank recomputes its
-limits. MSHRs already in use are never taken back.
+refused. Admission pauses for 2 cycles after reset and after each accepted PART_MSHR write while
+the bank recomputes its limits. MSHRs already in use are never taken back. A partition is charged
+for an MSHR from its allocation until the entry is free again. When a waiter takes over an MSHR,
+the charge moves to the waiter's partition.
 
 Retry and retry credit
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1206,7 +1210,15 @@ picks, round-robin over partitions and then over the requesters of the chosen pa
 pending retry whose partition passes admission and for which a wait entry is free. It reserves
 an MSHR, a token and a wait entry for it and sends CREDIT to the requester. The resend that uses
 the CREDIT is charged to the reserved partition and is always admitted. A reservation that the
-resend does not need, for example because it hits, is released.
+resend does not need, for example because it hits, is released. A credited request that meets a
+line under a transaction keeps its MSHR and token reservation while it waits in the wait pool,
+and it is replayed as a credited request, so it is never answered RETRY.
+
+A retry gate keeps new requests from overtaking retries that wait for a credit. When a
+partition's pending retries in a bank have waited 32 cycles without a credit, the bank gives no
+MSHR, wait entry or token to that partition's new requests without a credit, and answers them
+RETRY. A new request also gets no wait entry while the credit arbiter is held only by a full
+wait pool.
 
 Way masks and victims
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1226,11 +1238,10 @@ Each partition has a token bucket for the whole block, set by PART_BW[p]. One to
 of memory traffic. The bucket gains TOKENS / 256 tokens per cycle, accumulated with the
 fraction kept, and holds at most BURST tokens. A miss is admitted only while its partition has
 at least one token, and takes one token at admission, so a throttled partition holds no MSHR.
-A victim write-back takes a
-token from the partition whose miss evicted it and a maintenance write-back from the partition
-of the line. Write-backs never wait, so the balance can fall below zero, down to minus BURST,
-where it stops. PART_BW_STALL[p] counts the cycles in which ``p`` has a retry pending for want
-of a token. Admitted reads go to memory in order of admission.
+A victim write-back takes a token from the partition whose miss evicted it and a maintenance
+write-back from the partition of the line. The token is charged in the cycle in which the
+write-back is queued for sending with dirty data. Write-backs never wait, so the balance can fall
+below zero, down to minus BURST, where it stops.
 
 Isolation
 ~~~~~~~~~
@@ -1370,8 +1381,8 @@ set are never in the pipe together.
        free. A miss's memory read waits until its victim's L2 data is in the buffer.
    * - Token
      - Within a bank the earlier miss in pipe order takes the last token and a later one is
-       answered RETRY. Misses of one partition in both banks in the same cycle both take a
-       token.
+       answered RETRY. When misses of one partition in both banks want a token in the same cycle
+       and only one is left, bank 0's miss takes it and bank 1's miss is answered RETRY.
    * - Retry credit
      - Round-robin over partitions, then round-robin over the requesters of the partition.
    * - Grant entry and response slot
@@ -1440,19 +1451,26 @@ order, as AXI4 requires. Reads with different IDs may complete in any order.
 
 The memory must not interleave read data. Once it has returned beat 0 of a read, its next R
 beat is beat 1 of the same read, so the read-data interleaving depth is one. RLAST must be high
-on beat 1. RRESP is given per beat and must be OKAY, SLVERR or DECERR, since the L2 issues no
-exclusive access.
+on beat 1. RRESP is given per beat. RRESP and BRESP must be OKAY, SLVERR or DECERR, and EXOKAY
+is not expected, since the L2 issues no exclusive access.
 
 W beats follow the order of their AW, and WVALID may rise before, with or after its AWVALID.
 WSTRB is all ones. The write data is the newest copy of the line, and a dirty snoop response
 from an L1 takes the place of the L2's copy. The data of a poisoned word is undefined on W,
 and such a write enters the failed-write table (section Errors and poison).
 
-Reads from the two banks are issued oldest first, and so are write-backs. A line is pending from
-the moment the L2 decides to write it back until its B response. While a line is pending, the
-L2 issues no read of it and issues no later write of it. Because a fill is installed before its
-line can be evicted, the memory never has a read and a write of one line outstanding together,
-nor two writes.
+Reads are issued in the order in which the memory master accepted them from the banks, bank 0
+first when both banks' reads were accepted in the same cycle. Write-backs are issued from the
+oldest buffer that is ready to send, across both banks. Buffers of the same age go in order of
+``bank * wbufs + index``, the lower first.
+
+Each bank has a pending-write table of ``2 * wbufs`` entries. A line enters it in the cycle
+after a write-back buffer is granted for it and leaves it one cycle after the B handshake of its
+write, or in the cycle in which the buffer is reported done without dirty data. While a line is
+in the table, the L2 issues no read of it. A later write of the line waits until every older
+write of that line has left the table, so at most one write of a line is in flight. Because a
+fill is installed before its line can be evicted, the memory never has a read and a write of one
+line outstanding together.
 
 RREADY and BREADY are high in every cycle from the first clock edge after reset, so the L2
 never stalls R or B.
@@ -1526,9 +1544,10 @@ Memory errors
 ~~~~~~~~~~~~~
 
 A fill with SLVERR or DECERR on either beat installs the line with all eight words poisoned and
-grants it with poison. The error is reported once per fill. A write-back answered SLVERR or
+grants it with poison. The error is reported once per burst. A write-back answered SLVERR or
 DECERR, or carrying a poisoned word, puts the line into the failed-write table of its bank,
-because memory may now hold stale data for it.
+because memory may now hold stale data for it. A write-back that has both a response error and a
+poisoned word reports WB_RESP.
 
 .. list-table:: Failed-write table
    :header-rows: 1
@@ -1544,10 +1563,11 @@ because memory may now hold stale data for it.
        reported again.
    * - A line leaves
      - A later write-back of the line is answered OKAY with no poisoned word, or software writes
-       FAILED_WR_CLEAR, which empties the tables of both banks.
+       FAILED_WR_CLEAR, which empties the tables of both banks. A line that enters in the cycle
+       of the FAILED_WR_CLEAR write stays in the table.
    * - The table is full
-     - The failure sets error type FAILED_WR_OVF and the line is not recorded, so a later read of
-       it returns memory data without poison.
+     - The failure reports its own error type (WB_RESP or WB_POISON) and FAILED_WR_OVF as well.
+       The line is not recorded, so a later read of it returns memory data without poison.
 
 Each bank's table has ``failed_wr_entries`` entries.
 

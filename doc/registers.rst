@@ -139,7 +139,8 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - PART_BW_STALL[p]
      - RO
      - 0
-     - Cycles in which partition ``p`` had a retry pending for want of a token, saturating.
+     - Cycles in which partition ``p`` had a retry pending in either bank and less than one
+       whole token, saturating.
    * - 0x1E0 + 4p
      - PART_RETRY[p]
      - RO
