@@ -59,6 +59,7 @@ mutants:
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard model/model.mk)
 include $(wildcard syn/syn.mk)
+include $(wildcard formal/formal.mk)
 
 clean:
 	rm -rf $(BUILD)

@@ -1136,6 +1136,11 @@ module tb_tagpipe #(
         check(int'(mshr_cmd.mshr) == idx, $sformatf(
               "%s: mshr %0d, expected %0d", tag, mshr_cmd.mshr, idx));
       end
+      // fields that only an allocation or takeover uses stay zero on every other command
+      if (!(e.alloc || e.takeover)) begin
+        check(!mshr_cmd.needs_fill && !mshr_cmd.needs_snoop && !mshr_cmd.victim_valid, {
+              tag, ": allocation fields on a command that allocates nothing"});
+      end
       if (e.alloc || e.takeover) begin
         check(mshr_cmd.req == op.req, {tag, ": allocated request"});
         check(int'(mshr_cmd.way) == e.way, $sformatf(
