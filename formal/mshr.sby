@@ -1,0 +1,17 @@
+# mshr unit: free entries and counts, victim lock, write-back completions, waiter replay (unbounded)
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
+prep -top svl2_fv_mshr
+
+[files]
+../rtl/svl2_pkg.sv
+../rtl/svl2_rr_arb.sv
+../rtl/svl2_wait_pool.sv
+../rtl/svl2_mshr.sv
+svl2_fv_mshr.sv

@@ -1,0 +1,718 @@
+module svl2_fv_bank (
+    input logic clk_i,
+
+    // l1 choices, per core
+    input logic [1:0][1:0] l1_act_i,
+    input logic [1:0][2:0] l1_line_i,
+    input logic [1:0]      l1_unique_i,
+    input logic [1:0]      l1_part_i,
+    input logic [1:0]      rsp_pop_i,
+    input logic [1:0]      snp_pop_i,
+    input logic [1:0]      snp_shared_keep_i,
+
+    // port choices
+    input logic offer_valid_i,
+    input logic offer_core_i,
+    input logic offer_write_i,
+    input logic snprsp_send_i,
+    input logic snprsp_core_i,
+    input logic snprsp_slot_i,
+    input logic ack_send_i,
+    input logic ack_core_i,
+
+    // memory choices
+    input logic fill_valid_i,
+    input logic fill_mshr_i,
+    input logic fill_beat_i,
+    input logic wbuf_gnt_i,
+    input logic [1:0] token_ok_i,
+    input logic [1:0] arb_token_ok_i,
+    input logic [1:0][1:0] part_max_i
+);
+
+  import svl2_pkg::*;
+
+  localparam svl2_cfg_t Cfg = CfgFormal;
+  localparam int unsigned Cores = Cfg.cores;
+  localparam int unsigned Mshrs = Cfg.mshrs;
+  localparam int unsigned Lines = 6;
+
+  // l1 line states
+  localparam logic [1:0] StI = 2'd0;
+  localparam logic [1:0] StS = 2'd1;
+  localparam logic [1:0] StE = 2'd2;
+  localparam logic [1:0] StM = 2'd3;
+
+  // open read and write, as the l1 and its port queue see them
+  localparam logic [1:0] RdIdle = 2'd0;
+  localparam logic [1:0] RdQueued = 2'd1;
+  localparam logic [1:0] RdInBank = 2'd2;
+  localparam logic [1:0] RdRetried = 2'd3;
+  localparam logic [2:0] WrIdle = 3'd0;
+  localparam logic [2:0] WrQueued = 3'd1;
+  localparam logic [2:0] WrInBank = 3'd2;
+  localparam logic [2:0] WrParked = 3'd3;
+  localparam logic [2:0] WrDone = 3'd4;
+
+  // reset in the first cycle only
+  logic init_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  assign rst_ni = !init_q;
+
+  // bank
+  logic [1:0] rsp_take;
+  logic [1:0] snp_take;
+  logic init_done;
+  logic port_op_valid;
+  svl2_port_op_t port_op;
+  logic port_op_ready;
+  logic [3:0] busy_set_valid;
+  logic [3:0][15:0] busy_set;
+  logic [Cores-1:0] grant_ok;
+  logic [Cores-1:0] rsp_ok;
+  logic wr_outcome_valid;
+  wr_outcome_e wr_outcome;
+  logic [1:0] wr_outcome_core;
+  logic [Cores-1:0] snprsp_seen;
+  logic [Cores-1:0] rsp_valid;
+  svl2_rsp_msg_t [Cores-1:0] rsp;
+  logic [Cores-1:0] snp_valid;
+  svl2_snp_t [Cores-1:0] snp;
+  logic snprsp_valid;
+  svl2_snprsp_msg_t snprsp;
+  logic ack_valid;
+  logic [1:0] ack_core;
+  logic rd_req_valid;
+  logic rd_req_mshr;
+  line_addr_t rd_req_line;
+  logic wbuf_req_valid;
+  line_addr_t wbuf_req_line;
+  part_id_t wbuf_req_part;
+  logic wbuf_l2_valid;
+  logic [0:0] wbuf_l2_idx;
+  svl2_line_t wbuf_l2_data;
+  logic wbuf_snp_valid;
+  logic [0:0] wbuf_snp_idx;
+  svl2_line_t wbuf_snp_data;
+  logic wbuf_done_valid;
+  logic [0:0] wbuf_done_idx;
+  logic wbuf_done_dirty;
+  logic [NumParts-1:0][15:0] part_ways;
+  logic [NumParts-1:0][15:0] part_occ;
+  logic [NumParts-1:0][7:0] part_mshr_min;
+  logic [NumParts-1:0][7:0] part_mshr_max;
+  logic miss_valid;
+  part_id_t miss_part;
+  logic retry_valid;
+  part_id_t retry_part;
+  logic corr_err;
+  logic scrub_drop;
+  logic err_valid;
+  line_addr_t err_line;
+  svl2_adm_event_t adm_s4;
+  svl2_adm_hint_t adm_s3;
+  logic rsv_valid;
+  part_id_t rsv_part;
+  logic [Cfg.partitions-1:0] retry_pending;
+
+  always_comb begin
+    part_ways = '0;
+    part_mshr_min = '0;
+    part_mshr_max = '0;
+    for (int unsigned p = 0; p < Cfg.partitions; p++) begin
+      part_ways[p] = 16'h3;
+      part_mshr_max[p] = 8'(part_max_i[p]);
+    end
+  end
+
+  svl2_bank #(
+      .Cfg (Cfg),
+      .Bank(0)
+  ) u_bank (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done),
+      .port_op_valid_i   (port_op_valid),
+      .port_op_i         (port_op),
+      .port_op_ready_o   (port_op_ready),
+      .busy_set_valid_o  (busy_set_valid),
+      .busy_set_o        (busy_set),
+      .grant_ok_o        (grant_ok),
+      .rsp_ok_o          (rsp_ok),
+      .wr_outcome_valid_o(wr_outcome_valid),
+      .wr_outcome_o      (wr_outcome),
+      .wr_outcome_core_o (wr_outcome_core),
+      .snprsp_seen_o     (snprsp_seen),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_o             (rsp),
+      .rsp_pop_i         (rsp_take),
+      .snp_valid_o       (snp_valid),
+      .snp_o             (snp),
+      .snp_pop_i         (snp_take),
+      .snprsp_valid_i    (snprsp_valid),
+      .snprsp_i          (snprsp),
+      .ack_valid_i       (ack_valid),
+      .ack_core_i        (ack_core),
+      .ack_entry_i       ('0),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_mshr_o     (rd_req_mshr),
+      .rd_req_line_o     (rd_req_line),
+      .rd_req_ready_i    (1'b1),
+      .fill_valid_i      (fill_valid_i),
+      .fill_mshr_i       (fill_mshr_i),
+      .fill_beat_i       (fill_beat_i),
+      .fill_data_i       ('0),
+      .fill_err_i        (1'b0),
+      .fill_poison_i     (1'b0),
+      .wbuf_req_valid_o  (wbuf_req_valid),
+      .wbuf_req_line_o   (wbuf_req_line),
+      .wbuf_req_part_o   (wbuf_req_part),
+      .wbuf_gnt_valid_i  (wbuf_gnt_i),
+      .wbuf_gnt_idx_i    (1'b0),
+      .wbuf_l2_valid_o   (wbuf_l2_valid),
+      .wbuf_l2_idx_o     (wbuf_l2_idx),
+      .wbuf_l2_data_o    (wbuf_l2_data),
+      .wbuf_snp_valid_o  (wbuf_snp_valid),
+      .wbuf_snp_idx_o    (wbuf_snp_idx),
+      .wbuf_snp_data_o   (wbuf_snp_data),
+      .wbuf_done_valid_o (wbuf_done_valid),
+      .wbuf_done_idx_o   (wbuf_done_idx),
+      .wbuf_done_dirty_o (wbuf_done_dirty),
+      .part_ways_i       (part_ways),
+      .part_occ_o        (part_occ),
+      .miss_valid_o      (miss_valid),
+      .miss_part_o       (miss_part),
+      .retry_valid_o     (retry_valid),
+      .retry_part_o      (retry_part),
+      .part_mshr_min_i   (part_mshr_min),
+      .part_mshr_max_i   (part_mshr_max),
+      .part_mshr_wr_i    (1'b0),
+      .corr_err_o        (corr_err),
+      .scrub_drop_o      (scrub_drop),
+      .err_valid_o       (err_valid),
+      .err_line_o        (err_line),
+      .adm_s4_o          (adm_s4),
+      .adm_s3_o          (adm_s3),
+      .rsv_valid_o       (rsv_valid),
+      .rsv_part_o        (rsv_part),
+      .retry_pending_o   (retry_pending),
+      .token_ok_i        (token_ok_i),
+      .arb_token_ok_i    (arb_token_ok_i)
+  );
+
+  // Two abstract l1s with their port queues. Lines are drawn from six addresses, three per
+  // set, so that two ways overflow. Each l1 keeps at most one read-class and one write
+  // transaction open.
+  logic [Cores-1:0][Lines-1:0][1:0] st_q;
+  logic [Cores-1:0][1:0] rd_state_q;
+  logic [Cores-1:0][2:0] rd_line_q;
+  req_op_e [Cores-1:0] rd_op_q;
+  logic [Cores-1:0] rd_part_q;
+  logic [Cores-1:0] rd_credited_q;
+  logic [Cores-1:0][2:0] wr_state_q;
+  logic [Cores-1:0][2:0] wr_line_q;
+  req_op_e [Cores-1:0] wr_op_q;
+  logic [Cores-1:0] wr_seen_q;
+  logic [Cores-1:0] ack_owed_q;
+  // snoop answers not yet sent, two per core: mshr, victim, final state, dirty
+  logic [Cores-1:0][1:0] ans_valid_q;
+  logic [Cores-1:0][1:0][3:0] ans_q;
+
+  // transaction ids name the line and the class: txn[3] is set for writes
+  function automatic txn_id_t txn_of(logic write, logic [2:0] line);
+    return txn_id_t'({write, line});
+  endfunction
+
+  function automatic logic [2:0] line_id(line_addr_t line);
+    return line[2:0];
+  endfunction
+
+  // the offered op
+  logic [Cores-1:0] rd_can_offer;
+  logic [Cores-1:0] wr_can_offer;
+  logic offer_read_ok;
+  logic offer_write_ok;
+  logic [0:0] offer_set;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      rd_can_offer[c] = rd_state_q[c] == RdQueued && grant_ok[c] && rsp_ok[c];
+      wr_can_offer[c] = wr_state_q[c] == WrQueued && rsp_ok[c];
+    end
+    port_op = '0;
+    port_op.req.src = requester_t'(offer_core_i);
+    if (offer_write_i) begin
+      port_op.req.op = wr_op_q[offer_core_i];
+      port_op.req.txn = txn_of(1'b1, wr_line_q[offer_core_i]);
+      port_op.req.line = line_addr_t'(wr_line_q[offer_core_i]);
+      offer_set = wr_line_q[offer_core_i][0];
+    end else begin
+      port_op.req.op = rd_op_q[offer_core_i];
+      port_op.req.txn = txn_of(1'b0, rd_line_q[offer_core_i]);
+      port_op.req.line = line_addr_t'(rd_line_q[offer_core_i]);
+      port_op.req.part = part_id_t'(rd_part_q[offer_core_i]);
+      port_op.req.credited = rd_credited_q[offer_core_i];
+      offer_set = rd_line_q[offer_core_i][0];
+    end
+    offer_read_ok  = !offer_write_i && rd_can_offer[offer_core_i];
+    offer_write_ok = offer_write_i && wr_can_offer[offer_core_i];
+  end
+
+  // the port offers no op on a set in the pipe (busy sets), a read only with a free grant
+  // entry and response slot, a write only with a free response slot
+  logic offer_set_busy;
+  always_comb begin
+    offer_set_busy = 1'b0;
+    for (int unsigned s = 0; s < 4; s++) begin
+      if (busy_set_valid[s] && busy_set[s][0] == offer_set) offer_set_busy = 1'b1;
+    end
+  end
+  assign port_op_valid = rst_ni && offer_valid_i && (offer_read_ok || offer_write_ok)
+                         && !offer_set_busy;
+
+  logic port_take;
+  assign port_take = port_op_valid && port_op_ready;
+
+  // snoop answers and acks toward the bank, one of each per cycle
+  assign snprsp_valid = rst_ni && snprsp_send_i && ans_valid_q[snprsp_core_i][snprsp_slot_i];
+  always_comb begin
+    logic [3:0] ans;
+    ans = ans_q[snprsp_core_i][snprsp_slot_i];
+    snprsp = '0;
+    snprsp.core = 2'(snprsp_core_i);
+    snprsp.id.mshr = MaxMshrIdBits'(ans[3]);
+    snprsp.id.victim = ans[2];
+    snprsp.final_state = snp_final_e'(ans[1]);
+    snprsp.dirty = ans[0];
+  end
+  assign ack_valid = rst_ni && ack_send_i && ack_owed_q[ack_core_i];
+  assign ack_core  = 2'(ack_core_i);
+
+  // l1 events of this cycle
+  assign rsp_take  = rsp_pop_i & rsp_valid;
+  assign snp_take  = snp_pop_i & snp_valid & {!(&ans_valid_q[1]), !(&ans_valid_q[0])};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      st_q <= '0;
+      rd_state_q <= '0;
+      rd_credited_q <= '0;
+      wr_state_q <= '0;
+      wr_seen_q <= '0;
+      ack_owed_q <= '0;
+      ans_valid_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Cores; c++) begin
+        logic [2:0] line;
+        logic read_busy;
+        logic write_busy;
+        line = l1_line_i[c];
+        read_busy = rd_state_q[c] != RdIdle;
+        write_busy = wr_state_q[c] != WrIdle;
+
+        // the l1 acts on its own: a read (rule 2), a write-back or evict (rule 4), a silent
+        // drop of a clean line or a silent write of an exclusive one
+        unique case (l1_act_i[c])
+          2'd1: begin
+            if (!read_busy && !(write_busy && wr_line_q[c] == line)) begin
+              if (st_q[c][line] == StI) begin
+                rd_state_q[c] <= RdQueued;
+                rd_line_q[c] <= line;
+                rd_op_q[c] <= l1_unique_i[c] ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+                rd_part_q[c] <= l1_part_i[c];
+                rd_credited_q[c] <= 1'b0;
+              end else if (st_q[c][line] == StS && l1_unique_i[c]) begin
+                rd_state_q[c] <= RdQueued;
+                rd_line_q[c] <= line;
+                rd_op_q[c] <= REQ_CLEAN_UNIQUE;
+                rd_part_q[c] <= l1_part_i[c];
+                rd_credited_q[c] <= 1'b0;
+              end
+            end
+          end
+          2'd2: begin
+            if (!write_busy && !(read_busy && rd_line_q[c] == line) && st_q[c][line] != StI
+                && !(snp_take[c] && line_id(
+                    snp[c].line
+                ) == line)) begin
+              wr_state_q[c] <= WrQueued;
+              wr_line_q[c] <= line;
+              wr_op_q[c] <= (st_q[c][line] == StM) ? REQ_WRITE_BACK : REQ_EVICT;
+              st_q[c][line] <= StI;
+            end
+          end
+          2'd3: begin
+            if (!(read_busy && rd_line_q[c] == line) && !(snp_take[c] && line_id(
+                    snp[c].line
+                ) == line)) begin
+              if (st_q[c][line] == StE && l1_unique_i[c]) st_q[c][line] <= StM;
+              else if (st_q[c][line] == StS || st_q[c][line] == StE) st_q[c][line] <= StI;
+            end
+          end
+          default: ;
+        endcase
+
+        // the port takes the offered op into the bank
+        if (port_take && offer_core_i == 1'(c)) begin
+          if (offer_write_i) begin
+            wr_state_q[c] <= WrInBank;
+            wr_seen_q[c]  <= snprsp_seen[c];
+          end else begin
+            rd_state_q[c] <= RdInBank;
+          end
+        end
+        if (wr_state_q[c] == WrInBank && snprsp_seen[c]) wr_seen_q[c] <= 1'b1;
+
+        // write outcome of the bank, and the wake-up of a parked write; a snoop answer taken
+        // while the write was in the pipe may be the one that parked it, as in the port
+        if (wr_outcome_valid && wr_outcome_core == 2'(c)) begin
+          wr_state_q[c] <= (wr_outcome == WR_DONE) ? WrDone
+              : ((snprsp_seen[c] || wr_seen_q[c]) ? WrQueued : WrParked);
+        end else if (wr_state_q[c] == WrParked && snprsp_seen[c]) begin
+          wr_state_q[c] <= WrQueued;
+        end
+
+        // responses, taken whole; every grant is acknowledged (rule 5)
+        if (rsp_take[c]) begin
+          unique case (rsp[c].op)
+            RSP_GRANT_S: begin
+              st_q[c][rd_line_q[c]] <= StS;
+              rd_state_q[c] <= RdIdle;
+              ack_owed_q[c] <= 1'b1;
+            end
+            RSP_GRANT_E, RSP_GRANT_E_DATALESS: begin
+              st_q[c][rd_line_q[c]] <= StE;
+              rd_state_q[c] <= RdIdle;
+              ack_owed_q[c] <= 1'b1;
+            end
+            RSP_RETRY: begin
+              rd_state_q[c] <= RdRetried;
+              rd_part_q[c]  <= rsp[c].part[0];
+            end
+            RSP_CREDIT: begin
+              rd_state_q[c] <= RdQueued;
+              rd_credited_q[c] <= 1'b1;
+            end
+            RSP_COMP: wr_state_q[c] <= WrIdle;
+            default:  ;
+          endcase
+        end
+        if (ack_valid && ack_core_i == 1'(c)) ack_owed_q[c] <= 1'b0;
+
+        // snoops are answered from the line's state, a write-back in flight counts as
+        // modified (rule 3)
+        if (snprsp_valid && snprsp_core_i == 1'(c)) ans_valid_q[c][snprsp_slot_i] <= 1'b0;
+        if (snp_take[c]) begin
+          logic [2:0] sl;
+          logic dirty;
+          logic keep;
+          logic slot;
+          sl = line_id(snp[c].line);
+          dirty = st_q[c][sl] == StM || (wr_state_q[c] != WrIdle && wr_line_q[c] == sl
+              && wr_op_q[c] == REQ_WRITE_BACK);
+          keep = snp[c].op == SNP_SHARED && st_q[c][sl] != StI && snp_shared_keep_i[c];
+          slot = ans_valid_q[c][0];
+          ans_valid_q[c][slot] <= 1'b1;
+          ans_q[c][slot] <= {snp[c].id.mshr[0], snp[c].id.victim, keep, dirty};
+          st_q[c][sl] <= keep ? StS : StI;
+        end
+      end
+    end
+  end
+
+  // abstract memory: reads taken at once and answered with two beats, one write-back buffer
+  // that is free again once completed
+  logic [Mshrs-1:0] rd_open_q;
+  logic [Mshrs-1:0][1:0] beat_q;
+  logic buf_busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_open_q <= '0;
+      beat_q <= '0;
+      buf_busy_q <= 1'b0;
+    end else begin
+      if (rd_req_valid) begin
+        rd_open_q[rd_req_mshr] <= 1'b1;
+        beat_q[rd_req_mshr] <= '0;
+      end
+      if (fill_valid_i) begin
+        beat_q[fill_mshr_i][fill_beat_i] <= 1'b1;
+        if (beat_q[fill_mshr_i][!fill_beat_i]) rd_open_q[fill_mshr_i] <= 1'b0;
+      end
+      if (wbuf_req_valid && wbuf_gnt_i) buf_busy_q <= 1'b1;
+      if (wbuf_done_valid) buf_busy_q <= 1'b0;
+    end
+  end
+
+  // six lines
+  assume_lines :
+  assume property (@(posedge clk_i) l1_line_i[0] < 3'(Lines) && l1_line_i[1] < 3'(Lines));
+
+  // nothing arrives during reset
+  assume_idle_in_reset :
+  assume property (@(posedge clk_i) rst_ni || (!fill_valid_i && !wbuf_gnt_i));
+
+  // the memory answers only reads it took, a beat of each number; one buffer is granted at a
+  // time and is free again some time after its completion
+  assume_fill :
+  assume property (@(posedge clk_i) !fill_valid_i || (rd_open_q[fill_mshr_i]
+      && !beat_q[fill_mshr_i][fill_beat_i]));
+  assume_wbuf_grant :
+  assume property (@(posedge clk_i) !wbuf_gnt_i || (wbuf_req_valid && !buf_busy_q));
+
+  // the data ram holds no bit errors, so no scrub is queued (the scrub path is cut in the
+  // proof script)
+  assume_no_scrub :
+  assume property (@(posedge clk_i) !u_bank.u_data.d2_scrub_q);
+
+  // legal ceilings, the minimums are zero
+  logic [1:0][1:0] part_max_q;
+  always_ff @(posedge clk_i) part_max_q <= part_max_i;
+  assume_ceiling_steady :
+  assume property (@(posedge clk_i) init_q || part_max_i == part_max_q);
+
+  // directory as the tag ram holds it
+  typedef struct packed {
+    logic [8:0] tag;
+    logic valid;
+    logic dirty;
+    logic excl;
+    logic [1:0] pres;
+    part_id_t part;
+  } way_t;
+
+  typedef struct packed {
+    way_t [1:0] ways;
+    logic plru;
+  } row_t;
+
+  row_t [1:0] row;
+  assign row[0] = u_bank.u_tagpipe.u_tag_ram.gen_model.mem_q[0];
+  assign row[1] = u_bank.u_tagpipe.u_tag_ram.gen_model.mem_q[1];
+
+  // exclusive means exactly one presence bit, and a set holds a tag at most once
+  logic dir_bad;
+  always_comb begin
+    dir_bad = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        if (row[s].ways[w].valid && row[s].ways[w].excl
+            && !(row[s].ways[w].pres == 2'b01 || row[s].ways[w].pres == 2'b10)) begin
+          dir_bad = 1'b1;
+        end
+      end
+      if (row[s].ways[0].valid && row[s].ways[1].valid
+          && row[s].ways[0].tag == row[s].ways[1].tag) begin
+        dir_bad = 1'b1;
+      end
+    end
+  end
+  dir_consistent_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !dir_bad);
+
+  // presence of a line for a core, from the tag ram or the victim record of an mshr whose
+  // snoop to that core is still unanswered
+  function automatic logic present(logic [2:0] line, int unsigned core);
+    logic found;
+    found = 1'b0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (row[line[0]].ways[w].valid && row[line[0]].ways[w].tag == 9'(line[2:1])
+          && row[line[0]].ways[w].pres[core]) begin
+        found = 1'b1;
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_line_q[m] == line_addr_t'(line)
+          && u_bank.u_snoop.vic_pend_q[m][core]) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // an exclusive holder is recorded as the exclusive owner, or still has its victim snoop due
+  function automatic logic owned(logic [2:0] line, int unsigned core);
+    logic found;
+    found = 1'b0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (row[line[0]].ways[w].valid && row[line[0]].ways[w].tag == 9'(line[2:1])
+          && row[line[0]].ways[w].excl && row[line[0]].ways[w].pres == (2'b01 << core)) begin
+        found = 1'b1;
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_line_q[m] == line_addr_t'(line)
+          && u_bank.u_snoop.vic_pend_q[m][core]) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // single writer and inclusion
+  logic writer_bad;
+  logic inclusion_bad;
+  logic owner_bad;
+  always_comb begin
+    writer_bad = 1'b0;
+    inclusion_bad = 1'b0;
+    owner_bad = 1'b0;
+    for (int unsigned l = 0; l < Lines; l++) begin
+      if ((st_q[0][l] >= StE && st_q[1][l] != StI) || (st_q[1][l] >= StE && st_q[0][l] != StI)) begin
+        writer_bad = 1'b1;
+      end
+      for (int unsigned c = 0; c < Cores; c++) begin
+        if (st_q[c][l] != StI && !present(3'(l), c)) inclusion_bad = 1'b1;
+        if (st_q[c][l] >= StE && !owned(3'(l), c)) owner_bad = 1'b1;
+      end
+    end
+  end
+  single_writer_a :
+  assert property (@(posedge clk_i) !rst_ni || !writer_bad);
+  inclusion_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !inclusion_bad);
+  owner_recorded_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !owner_bad);
+
+  // one transaction per line: busy mshrs hold distinct request lines and victim locks
+  logic [Mshrs-1:0] busy;
+  logic txn_clash;
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      busy[m] = u_bank.u_mshr.phase_q[m] != 3'd0;
+    end
+    txn_clash = 1'b0;
+    if (busy == 2'b11 && u_bank.u_mshr.req_q[0].line == u_bank.u_mshr.req_q[1].line) begin
+      txn_clash = 1'b1;
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      for (int unsigned k = 0; k < Mshrs; k++) begin
+        if (busy[m] && u_bank.u_mshr.vic_lock_q[k]
+            && u_bank.u_mshr.req_q[m].line == u_bank.u_mshr.vic_line_q[k]) begin
+          txn_clash = 1'b1;
+        end
+        if (m != k && u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_lock_q[k]
+            && u_bank.u_mshr.vic_line_q[m] == u_bank.u_mshr.vic_line_q[k]) begin
+          txn_clash = 1'b1;
+        end
+      end
+    end
+  end
+  one_transaction_per_line_a :
+  assert property (@(posedge clk_i) !rst_ni || !txn_clash);
+
+  // every response answers what its core has open, once: a grant or retry its read in the
+  // bank, a credit its retried read, a completion its processed write; a dataless grant only
+  // to a core that still holds the line
+  logic [Cores-1:0] rsp_bad;
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      rsp_bad[c] = 1'b0;
+      if (rsp_take[c]) begin
+        unique case (rsp[c].op)
+          RSP_GRANT_S, RSP_GRANT_E, RSP_RETRY: begin
+            rsp_bad[c] = !(rd_state_q[c] == RdInBank && rsp[c].txn == txn_of(1'b0, rd_line_q[c]));
+          end
+          RSP_GRANT_E_DATALESS: begin
+            rsp_bad[c] = !(rd_state_q[c] == RdInBank && rd_op_q[c] == REQ_CLEAN_UNIQUE
+                           && rsp[c].txn == txn_of(1'b0, rd_line_q[c]) &&
+                st_q[c][rd_line_q[c]] == StS);
+          end
+          RSP_CREDIT: rsp_bad[c] = !(rd_state_q[c] == RdRetried && rsp[c].part[0] == rd_part_q[c]);
+          RSP_COMP: begin
+            rsp_bad[c] = !(wr_state_q[c] == WrDone && rsp[c].txn == txn_of(1'b1, wr_line_q[c]));
+          end
+          default: rsp_bad[c] = 1'b1;
+        endcase
+      end
+    end
+  end
+  response_expected_a :
+  assert property (@(posedge clk_i) !rst_ni || rsp_bad == '0);
+  outcome_expected_a :
+  assert property (@(posedge clk_i) !rst_ni || !wr_outcome_valid
+      || (wr_outcome_core < 2'(Cores) && wr_state_q[wr_outcome_core[0]] == WrInBank));
+
+  // a snoop never overtakes an unacknowledged grant of its line (grants and acknowledges)
+  logic [Cores-1:0] gnt_open_q;
+  logic [Cores-1:0][2:0] gnt_line_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gnt_open_q <= '0;
+    end else begin
+      if (ack_valid) gnt_open_q[ack_core_i] <= 1'b0;
+      if (u_bank.grant_wr_valid) begin
+        gnt_open_q[u_bank.grant_wr_core[0]] <= 1'b1;
+        gnt_line_q[u_bank.grant_wr_core[0]] <= line_id(u_bank.grant_wr_line);
+      end
+    end
+  end
+  logic [Cores-1:0] order_bad;
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      order_bad[c] = snp_take[c] && gnt_open_q[c] && line_id(snp[c].line) == gnt_line_q[c];
+    end
+  end
+  snoop_after_ack_a :
+  assert property (@(posedge clk_i) !rst_ni || order_bad == '0);
+
+  // mshrs charged to a partition never exceed its ceiling
+  logic [Cfg.partitions-1:0][1:0] part_use;
+  logic ceiling_bad;
+  always_comb begin
+    ceiling_bad = 1'b0;
+    for (int unsigned p = 0; p < Cfg.partitions; p++) begin
+      part_use[p] = '0;
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        part_use[p] = part_use[p] + 2'(busy[m] && u_bank.u_mshr.req_q[m].part[0] == 1'(p));
+      end
+      if (part_use[p] > part_max_i[p]) ceiling_bad = 1'b1;
+    end
+  end
+  mshr_ceiling_a :
+  assert property (@(posedge clk_i) !rst_ni || !ceiling_bad);
+
+`ifdef SVL2_FV_BOUND
+  // response bound: with an environment that answers at once (the l1 takes responses and
+  // snoops, answers and acknowledges in the next cycle, the memory fills at once, tokens and
+  // ceilings never refuse), every read-class request in the bank is answered with a grant or
+  // a retry within ResponseBound cycles, and every retry gets its credit within CreditBound
+  localparam int unsigned ResponseBound = `SVL2_FV_BOUND;
+  localparam int unsigned CreditBound = `SVL2_FV_BOUND;
+
+  assume_l1_takes :
+  assume property (@(posedge clk_i) rsp_pop_i == '1 && snp_pop_i == '1);
+  assume_l1_answers :
+  assume property (@(posedge clk_i) !rst_ni || ans_valid_q == '0 || snprsp_valid);
+  assume_l1_acks :
+  assume property (@(posedge clk_i) !rst_ni || ack_owed_q == '0 || ack_valid);
+  assume_memory_fills :
+  assume property (@(posedge clk_i) !rst_ni || rd_open_q == '0 || fill_valid_i);
+  assume_memory_buffers :
+  assume property (@(posedge clk_i) !rst_ni || !(wbuf_req_valid && !buf_busy_q) || wbuf_gnt_i);
+  assume_no_refusal :
+  assume property (@(posedge clk_i) token_ok_i == '1 && arb_token_ok_i == '1
+      && part_max_i == {2'd2, 2'd2});
+
+  logic [Cores-1:0][4:0] rd_wait_q;
+  logic [Cores-1:0][4:0] credit_wait_q;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      rd_wait_q[c] <= (rst_ni && rd_state_q[c] == RdInBank && !rsp_take[c])
+          ? rd_wait_q[c] + 5'(rd_wait_q[c] != '1) : '0;
+      credit_wait_q[c] <= (rst_ni && rd_state_q[c] == RdRetried && !rsp_take[c])
+          ? credit_wait_q[c] + 5'(credit_wait_q[c] != '1) : '0;
+    end
+  end
+  response_bound_a :
+  assert property (@(posedge clk_i) !rst_ni || rd_wait_q[0] <= 5'(ResponseBound)
+      && rd_wait_q[1] <= 5'(ResponseBound));
+  credit_bound_a :
+  assert property (@(posedge clk_i) !rst_ni || credit_wait_q[0] <= 5'(CreditBound)
+      && credit_wait_q[1] <= 5'(CreditBound));
+`endif
+
+endmodule
