@@ -776,5 +776,47 @@ module svl2_mshr #(
   wait_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_enq |-> free_wait_count_o != '0 || wait_deq);
+
+  // free entries are idle, unlocked and without waiters, and the count shows them all
+  logic [Cfg.mshrs-1:0] free_busy;
+  logic [Cfg.mshrs-1:0] replay_locked;
+  logic [Cfg.mshrs-1:0] done_unheld;
+  logic line_shared;
+  always_comb begin
+    line_shared = 1'b0;
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      free_busy[m] = free_q[m] && (phase_q[m] != PhIdle || vic_lock_q[m] || list_valid[m] != '0
+          || done_pend_q[m]);
+      replay_locked[m] = vic_lock_q[m] && (phase_q[m] == PhReplay || phase_q[m] == PhReplayPass);
+      done_unheld[m] = done_pend_q[m] && !(wbuf_need_q[m] && wbuf_held_q[m]);
+      for (int unsigned k = 0; k < Cfg.mshrs; k++) begin
+        if (k != m && phase_q[m] != PhIdle && phase_q[k] != PhIdle && req_q[m].line == req_q[k].line) begin
+          line_shared = 1'b1;
+        end
+        if (phase_q[m] != PhIdle && vic_lock_q[k] && req_q[m].line == vic_line_q[k]) begin
+          line_shared = 1'b1;
+        end
+        if (k != m && vic_lock_q[m] && vic_lock_q[k] && vic_line_q[m] == vic_line_q[k]) begin
+          line_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  free_entry_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_busy == '0);
+  free_count_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == MshrCountBits'($countones(
+      free_q
+  )) && (free_count_q == '0 || free_q[alloc_idx_q]));
+  replay_unlocked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_locked == '0);
+  done_has_wbuf_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_unheld == '0);
+  replay_pops_waiter_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_deq == (op_accept && op_o.kind == OP_REQ));
+  one_transaction_per_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared);
 `endif
 endmodule

@@ -187,6 +187,22 @@ module svl2_quota #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_charge |-> admit_prev_q[pidx(
       adm_s4_i.part
   )]);
+
+  // A partition's use rises only up to its ceiling. The check waits two cycles after a
+  // ceiling change, because an allocation admitted just before the write still lands, and a
+  // lowered ceiling takes nothing back.
+  logic [Parts-1:0][1:0][7:0] max_hist_q;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < Parts; p++) begin
+      max_hist_q[p] <= {max_hist_q[p][0], part_mshr_max_i[p]};
+    end
+  end
+  for (genvar p = 0; p < Parts; p++) begin : gen_ceiling_a
+    use_within_ceiling_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        use_d[p] > use_q[p] && max_hist_q[p] == {2{part_mshr_max_i[p]}}
+        |-> 32'(use_d[p]) <= 32'(part_mshr_max_i[p]));
+  end
 `endif
 
 endmodule

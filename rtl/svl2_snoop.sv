@@ -410,5 +410,42 @@ module svl2_snoop #(
       && grant_valid_q[ack_core_i][GrantBits'(ack_entry_i)]);
   pop_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (snp_pop_i & ~snp_valid_o) == '0);
+
+  // a snoop leaves toward the port only once no grant of its line is unacknowledged, and a
+  // snoop is held back only by a live grant of its own line
+  logic [Cfg.cores-1:0] pop_over_grant;
+  logic block_stale;
+  always_comb begin
+    pop_over_grant = '0;
+    block_stale = 1'b0;
+    for (int unsigned c = 0; c < Cfg.cores; c++) begin
+      for (int unsigned e = 0; e < Cfg.grant_entries; e++) begin
+        if (snp_pop_i[c] && grant_valid_q[c][e] && grant_line_q[c][e] == snp_o[c].line) begin
+          pop_over_grant[c] = 1'b1;
+        end
+        for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+          if ((req_block_q[m][c][e] && !(grant_valid_q[c][e] && grant_line_q[c][e] == req_line_q[m]))
+              || (vic_block_q[m][c][e]
+                  && !(grant_valid_q[c][e] && grant_line_q[c][e] == vic_line_q[m]))) begin
+            block_stale = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  snoop_pop_not_over_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_over_grant == '0);
+  block_only_by_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_stale);
+  for (genvar c = 0; c < Cfg.cores; c++) begin : gen_grant_a
+    for (genvar e = 0; e < Cfg.grant_entries; e++) begin : gen_entry_a
+      grant_cleared_by_ack_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          grant_valid_q[c][e] && !ack_hit[c][e] |=> grant_valid_q[c][e] && $stable(
+          grant_line_q[c][e]
+      ));
+    end
+  end
 `endif
 endmodule

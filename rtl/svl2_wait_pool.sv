@@ -152,6 +152,41 @@ module svl2_wait_pool #(
   count_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_count_q == WaitCountBits'(Cfg.wait_entries) - valid_count);
+
+  // list lengths, so that no waiter is lost or counted twice
+  logic [Cfg.mshrs-1:0][Kinds-1:0][WaitCountBits-1:0] list_len_q;
+  logic [WaitCountBits:0] listed_count;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_len_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+        for (int unsigned k = 0; k < Kinds; k++) begin
+          list_len_q[m][k] <= list_len_q[m][k]
+              + WaitCountBits'(enq_valid_i && enq_holder_i == MshrBits'(m) && enq_kind_onehot[k])
+              - WaitCountBits'(deq_valid_i && deq_holder_i == MshrBits'(m) && deq_kind_onehot[k]);
+        end
+      end
+    end
+  end
+  always_comb begin
+    listed_count = '0;
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        listed_count = listed_count + (WaitCountBits + 1)'(list_len_q[m][k]);
+      end
+    end
+  end
+  for (genvar m = 0; m < Cfg.mshrs; m++) begin : gen_list_a
+    for (genvar k = 0; k < Kinds; k++) begin : gen_kind_a
+      list_valid_len_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          list_valid_q[m][k] == (list_len_q[m][k] != '0));
+    end
+  end
+  listed_matches_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      listed_count == (WaitCountBits + 1)'(valid_count));
 `endif
 
 endmodule
