@@ -117,5 +117,5 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | poisoned words | a single-bit error on a poisoned word is miscorrected into a clean word in 16 of the 72 bit positions (the reserved check pattern cannot be protected) |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
 | protocol models | `make model` does not finish: svl2_protocol explored 11.6 million states with 1.8 million still queued at its limit and found no error, and svl2_pipe also reached its limit; both must be cut down to finish within five minutes |
-| formal | `make formal` passes (six proofs unbounded, the bank invariants to depth 24 and the grant bound to depth 28) but is not yet part of CI, and the concurrent SVA copies of the proof properties are not all in the RTL |
+| formal | `make formal` passes eight proofs (six unbounded, the bank invariants to depth 24, a response bound to depth 28) but is not yet part of CI; the depth-24 bank proof does not reach a WriteBack completion, a dataless CleanUnique grant or a dirty victim write-back, the depth-28 bound covers only requests taken in the first cycles after the invalidation walk, so a grant within a bound is not proved in general, and there is no proof of the whole top |
 | CI time | `.ci/run` takes about 25 minutes, over the ten-minute aim |
