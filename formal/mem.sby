@@ -1,4 +1,5 @@
-# memory master: one write per line in flight, no read of a pending line, reads sent once (unbounded)
+# memory master: one write per line in flight, no read of a pending line, reads sent once
+# unbounded proof by k-induction over 12 cycles
 [options]
 mode prove
 depth 12

@@ -455,8 +455,8 @@ module svl2_fv_bank (
   assume_idle_in_reset :
   assume property (@(posedge clk_i) rst_ni || (!fill_valid_i && !wbuf_gnt_i));
 
-  // the memory answers only reads it took, a beat of each number; one buffer is granted at a
-  // time and is free again some time after its completion
+  // the memory answers only reads it took, a beat of each number, and grants its one buffer
+  // only while it is free
   assume_fill :
   assume property (@(posedge clk_i) !fill_valid_i || (rd_open_q[fill_mshr_i]
       && !beat_q[fill_mshr_i][fill_beat_i]));
