@@ -299,11 +299,44 @@ package svl2_pkg;
     line_data_t   data;
   } svl2_line_t;
 
-  // port to bank: read-class requests and writes with their line
+  // port to bank: read-class requests and writes with their line; strb marks the written
+  // bytes of an io write and is ignored on every other op
   typedef struct packed {
     svl2_bank_req_t req;
+    logic [LineBytes-1:0] strb;
     svl2_line_t line_data;
   } svl2_port_op_t;
+
+  // maintenance operations (CMO_CTRL fields)
+  typedef enum logic [1:0] {
+    CMO_CLEAN = 2'd0,
+    CMO_INV = 2'd1,
+    CMO_CLEAN_INV = 2'd2
+  } cmo_op_e;
+
+  typedef enum logic [1:0] {
+    CMO_BY_ADDR = 2'd0,
+    CMO_BY_SET_WAY = 2'd1,
+    CMO_BY_ALL = 2'd2
+  } cmo_by_e;
+
+  // sequencer to bank: one step on a line by address, or on one way of one set
+  typedef struct packed {
+    cmo_op_e op;
+    logic by_way;
+    line_addr_t line;
+    logic [15:0] set;
+    logic [7:0] way;
+    part_id_t part;
+    logic credited;
+  } svl2_cmo_step_t;
+
+  // bank to sequencer: RSP_COMP ends a step, RSP_RETRY refuses it and RSP_CREDIT allows one
+  // credited resend for the partition
+  typedef struct packed {
+    rsp_op_e op;
+    part_id_t part;
+  } svl2_cmo_rsp_t;
 
   // mshr unit to tag pipe: internal passes
   typedef struct packed {

@@ -323,6 +323,7 @@ module svl2_port_link
 
     assign wr_head_valid_o[b] = !wr_idx_empty[b] && (wr_state_q[b] == WR_IDLE);
     assign wr_head_o[b].req = wr_slot_req_q[wr_head_slot[b]];
+    assign wr_head_o[b].strb = '0;
     assign wr_head_o[b].line_data = wr_slot_line_q[wr_head_slot[b]];
   end
 

@@ -13,9 +13,11 @@ module svl2_tagpipe #(
     input  logic rst_ni,
     output logic init_done_o,
 
-    // port
+    // port; strb is read only by io writes
     input  logic                                          port_op_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  svl2_pkg::svl2_port_op_t                       port_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                          port_op_ready_o,
     // index 0 is the mshr or scrub op entering s1 this cycle (combinational, never
     // the port op, so it does not depend on port_op_valid_i); 1 to 3 are s2 to s4
