@@ -4,8 +4,8 @@ Saverne-L2 Architecture Reference
 Saverne-L2 is built around two bank pipelines. Each bank owns the lines whose line address bit
 0 selects it, and its tag pipe reads and writes the tag and directory row of one set per cycle.
 Around the pipe sit the bank's MSHRs, snoop unit, replacement unit and data unit. One port unit
-links the cores to both banks, one memory unit drives the AXI4 master, and one register unit
-holds the APB registers and the maintenance sequencer. All of it runs on ``clk_i`` at 333 MHz
+links the cores to both banks, one memory unit drives the AXI4 master, one register unit
+holds the APB registers, and the maintenance sequencer walks lines through both pipes. All of it runs on ``clk_i`` at 333 MHz
 with the active-low asynchronous reset ``rst_ni``.
 
 Every size and every rule seen at the ports is given in the Saverne-L2 Interface Specification.
@@ -24,6 +24,7 @@ This document describes how the block meets it.
    | svl2_tagpipe   svl2_repl      |   | svl2_tagpipe   svl2_repl  |      APB, irq_o
    | svl2_mshr      svl2_snoop     |   | svl2_mshr      svl2_snoop |          |
    | svl2_data                     |   | svl2_data                 |      svl2_csr
+   |                               |   |                           |      svl2_cmo_seq
    +---------------+---------------+   +-----------+---------------+
                    |                               |
    +---------------+-------------------------------+-------------+
@@ -82,7 +83,10 @@ Units
      - Token buckets of PART_BW, write-back charges and the PART_BW_STALL flags
    * - ``svl2_csr``
      - one
-     - APB registers, counters, error status and interrupt, maintenance sequencer
+     - APB registers, counters, error status and interrupt
+   * - ``svl2_cmo_seq``
+     - one
+     - Maintenance sequencer, its step walkers, retry queues and end-of-operation wait
 
 The common parts are ``svl2_fifo``, ``svl2_rr_arb``, the RAM wrappers ``svl2_sram_sp`` and
 ``svl2_sram_1r1w``, and ``svl2_secded_enc`` and ``svl2_secded_dec``. Every module takes the
@@ -129,7 +133,7 @@ Input arbiter
 The candidates, in priority order, are:
 
 1. an MSHR pass from ``svl2_mshr`` (fill, snoop completion, grant, victim read or replay),
-2. a maintenance step from ``svl2_csr``, at most one in eight cycles,
+2. a maintenance step from ``svl2_cmo_seq``, at most one in eight cycles,
 3. a scrub from ``svl2_data``,
 4. the port's request.
 
@@ -477,16 +481,82 @@ drives the way masks, port partitions, port weights, MSHR quotas and token rates
 collects counters and error events, keeps the first error and the sticky bits, and drives
 ``irq_o``.
 
-The maintenance sequencer turns a CMO_CTRL write into steps of kind ``OP_CMO``. ADDR gives one
-step in the line's bank, SET_WAY one step, and ALL a step for every set and way in both banks,
-the banks walking in parallel. It offers at most one step per bank in eight cycles and starts no
-step before the reset walk has ended. A step on a valid way decides like a request. CLEAN with an
-exclusive owner takes an MSHR and sends SnpShared. INV and CLEAN_INV with present cores take an
-MSHR and send SnpInv. A dirty line under CLEAN or CLEAN_INV takes a write-back buffer and is
-read into it. The step then clears dirty (CLEAN) or invalidates the way (INV and CLEAN_INV). A
-step that meets a lock waits like a request, and a refused step is retried through the credit
-scheme as requester 5. The sequencer reports done after the last step and the B responses of
-its write-backs.
+Maintenance sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+``svl2_cmo_seq`` sits beside ``svl2_csr`` in the top. The register unit decodes CMO_CTRL,
+CMO_ADDR_LO, CMO_ADDR_HI and CMO_STATUS and passes each CMO_CTRL write to the sequencer, which
+holds BUSY, DONE and ERROR. An accepted command loads a walker per bank. ADDR loads one step into
+the line's bank, SET_WAY one step into the named bank, and ALL every set and way of both banks,
+ways inner, so the banks walk in parallel. No step is offered before the invalidation walk ends.
+
+Each bank has a registered step output (``svl2_cmo_step_t``) held until the tag pipe takes it.
+After a step is taken the bank's output stays empty for seven cycles, so a bank takes at most one
+step in eight cycles. A resend with a retry credit goes before the next new step. At most four
+steps per bank are open, that is sent and not yet answered COMP, which bounds the queue of
+refused steps to four entries.
+
+The bank answers each step once on ``svl2_cmo_rsp_t`` from S4. COMP means that the step is done
+in the pipe or has been handed to an MSHR. RETRY carries the step's operation and line, because
+a step that waited on a lock can be refused after later steps were sent, and the sequencer queues
+it. CREDIT, from the credit pass of requester 5, releases the oldest queued step, which is resent
+by address with ``credited`` set. Each bank also reports ``cmo_active`` while any MSHR works for a
+maintenance step or still owes its write-back buffer report.
+
+The operation ends in two phases. When every walker is done, no step is open or offered, no
+response is in flight and neither bank is active, the sequencer copies the valid bits of both
+pending-write tables of ``svl2_mem``. It then clears each copied bit once that entry has been
+empty for a cycle, and drops BUSY and sets DONE when none is left. Every maintenance write-back
+enters its pending-write entry before its MSHR reports the buffer done, so the copy holds all
+of them that have not yet had their B response, and the wait is bounded by the write-backs
+pending at that moment. A write response with an error while BUSY sets ERROR.
+
+Maintenance steps in the bank
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step is ``OP_CMO`` in the pipe and a request of requester 5 in the wait pool. Its ``txn``
+field carries the operation (``svl2_cmo_txn_t``), so a step that waits is replayed through the
+MSHR pass like a core request and enters S1 as ``OP_CMO`` again. The arbiter takes a step after
+MSHR passes and before the credit pass, scrubs and core requests. A step by set and way takes
+the tag of its way in S2, from then on is a step by address, and hits when the way is valid.
+
+S3 decides as follows. A step that misses is answered COMP and changes nothing. A step on a
+locked line waits on the lock holder, or is answered RETRY when no wait entry is free. A step
+with nothing to do is answered COMP. For INV and CLEAN_INV that also invalidates the way in the
+row write. Otherwise the step takes an MSHR after the admission check of a request, needs no
+token, is answered COMP and starts one of the flows below. A replayed step takes over its
+holder's MSHR as a replayed request does.
+
+.. list-table:: Work of a maintenance step on a held line
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Operation
+     - Needs an MSHR when
+     - Flow
+   * - CLEAN
+     - exclusive or dirty
+     - SnpShared to the owner as a request snoop. ``OP_SNPDONE`` writes the owner's dirty data
+       into the L2, clears exclusive and keeps the cores that answered S. ``OP_VREAD`` then
+       reads the line into the write-back buffer and clears dirty in the same row write.
+   * - INV
+     - any core present
+     - The way is invalidated in S4. SnpInv goes to the present cores as victim snoops, and
+       their dirty data is dropped because no buffer is held.
+   * - CLEAN_INV
+     - any core present, or dirty
+     - The way is invalidated in S4, and the line is evicted as a victim: a buffer when dirty
+       or exclusive, ``OP_VREAD`` when dirty, SnpInv to the present cores with their dirty data
+       overwriting the buffer.
+
+The MSHR unit reuses its victim machinery for all three. The step's line is the entry's victim
+record, and the entry locks it through the victim lock alone, so waiters on it are victim
+waiters and replay when it releases. The request lock is not used, and the way stays pinned
+until the entry is free. CLEAN and INV without snoops start in the hold phase. CLEAN with a
+snoop runs the snoop completion first, and its ``OP_VREAD`` and victim release wait for the
+hold phase, so that the buffer gets the data written by ``OP_SNPDONE``. The snoop unit drops
+victim snoop data when the entry holds no buffer (``victim_keep``). A maintenance write-back is
+charged to the line's partition, which the entry keeps for its buffer request.
 
 io bridge
 ---------

@@ -1267,24 +1267,62 @@ both banks (ALL).
    * - CLEAN
      - An exclusive owner is snooped with SnpShared. If the line is dirty in the L2 or the owner
        returned modified data, the line is written to memory. The line stays valid and clean in
-       the L2, and the cores keep their copies in S or I as they answered.
+       the L2, and the cores keep their copies in S or I as they answered. A core that answered
+       S stays present, and the modified data is also written into the L2.
    * - INV
      - Every present core is snooped with SnpInv and the line is invalidated in the L2. Dirty
-       data is discarded.
+       data, in the L2 or returned by a core, is discarded, so a later read returns memory's copy.
    * - CLEAN_INV
      - Every present core is snooped with SnpInv, dirty data is written to memory and the line
        is invalidated in the L2.
 
-A step on an invalid way or on a line that the L2 does not hold does nothing. The sequencer
-walks the lines through the pipes and uses at most one pipe slot in eight in each bank. A step
-meets other requests as any transaction does, and the order between a step and a core request
-on one line is free. An ALL operation acts on each line as the line is at the time of its own
-step, so a line brought in after its step stays. CMO_STATUS shows BUSY from the write of
-CMO_CTRL until every step has finished and every write-back it caused has its B response, and
-then DONE. ERROR is set, with error type CMO, by a command written while BUSY (the command is
-ignored), by a set or way out of range (the command does nothing), and by a write-back answered
-with an error during the operation. A command written before the invalidation walk has ended
-starts when it ends.
+A step on an invalid way or on a line that the L2 does not hold does nothing. A line that is
+being filled is not yet held, and a line whose eviction has started is no longer held. The
+sequencer walks the lines through the pipes and uses at most one pipe slot in eight in each
+bank, so an ALL operation takes at least ``8 * sets * ways`` cycles. The steps of an ALL
+operation walk the ways of set 0 first, in both banks at once. A step meets other requests as
+any transaction does, and the order between a step and a core request on one line is free. An
+ALL operation acts on each line as the line is at the time of its own step, so a line brought
+in after its step stays.
+
+A step that must snoop or write back takes an MSHR of the partition named in CMO_CTRL, under
+that partition's quota, and needs no memory token. A step refused for an MSHR, a quota or a
+full wait pool is answered RETRY inside the block and resent after its retry credit, as a core
+request is. Such refusals count in PART_RETRY of the partition named in CMO_CTRL. Each
+maintenance write-back takes a token from the partition that allocated the line.
+
+.. list-table:: Commands
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command written to CMO_CTRL
+     - Outcome
+   * - OP or BY value 3
+     - Refused with PSLVERR. Nothing changes.
+   * - Accepted command
+     - BUSY is set and DONE is cleared. The operation starts at once, or when the invalidation
+       walk ends if it has not yet ended.
+   * - Command while BUSY
+     - Ignored, and CMO_CTRL keeps its value. ERROR is set, and the operation in progress
+       continues.
+   * - Set or way out of range
+     - BY SET_WAY with a set at or above ``sets``, a way at or above ``ways`` or a bank at or
+       above ``banks``, or BY ADDR with a line address that has bits set from ``pa_bits - 6``
+       upwards. The command does nothing, BUSY is not set, and DONE and ERROR are set together.
+
+CMO_STATUS shows BUSY from the write of CMO_CTRL until every step has finished and every
+write-back it caused has its B response, and then DONE. The block ends an operation when every
+step is answered and no MSHR works for it, and then waits for the B response of every write-back
+that is pending in either bank at that moment. This covers all write-backs of the operation and
+may include write-backs of core traffic that were pending at the same time. DONE and ERROR stay
+set until they are written with 1 or, for DONE, until the next command is accepted.
+
+ERROR is set by a command written while BUSY, by a set or way out of range, and by a
+write-back answered SLVERR or DECERR while BUSY. The block does not tell the write-backs of the
+operation from those of core traffic, so an error on any write-back while BUSY counts. Each of
+these events also reports error type CMO in the error status, with the line address held in
+CMO_ADDR_LO and CMO_ADDR_HI as ERR_ADDR. A write-back error is also reported as WB_RESP, and
+the error status keeps whichever of the two it saw first.
 
 Requests that meet
 ------------------

@@ -79,7 +79,8 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - RW
      - 0
      - [1:0] OP (0 CLEAN, 1 INV, 2 CLEAN_INV), [3:2] BY (0 ADDR, 1 SET_WAY, 2 ALL), [6:4]
-       PART charged. A write starts the operation.
+       PART charged. A write starts the operation. A value with OP or BY equal to 3 is
+       refused. A write while BUSY is ignored (section Maintenance operations).
    * - 0x034
      - CMO_ADDR_LO
      - RW
@@ -95,7 +96,7 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - CMO_STATUS
      - RW1C
      - 0
-     - [0] BUSY (read-only), [1] DONE, [2] ERROR.
+     - [0] BUSY (read-only), [1] DONE, [2] ERROR. Writing 1 to DONE or ERROR clears it.
    * - 0x040 + 4c
      - PORT_PART[c]
      - RW

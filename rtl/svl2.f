@@ -1,5 +1,6 @@
 rtl/svl2_pkg.sv
 rtl/svl2_bank.sv
+rtl/svl2_cmo_seq.sv
 rtl/svl2_credit.sv
 rtl/svl2_csr.sv
 rtl/svl2_data.sv

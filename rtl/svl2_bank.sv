@@ -87,7 +87,15 @@ module svl2_bank
     output part_id_t                             rsv_part_o,
     output logic            [Cfg.partitions-1:0] retry_pending_o,
     input  logic            [Cfg.partitions-1:0] token_ok_i,
-    input  logic            [Cfg.partitions-1:0] arb_token_ok_i
+    input  logic            [Cfg.partitions-1:0] arb_token_ok_i,
+
+    // maintenance
+    input  logic           cmo_step_valid_i,
+    input  svl2_cmo_step_t cmo_step_i,
+    output logic           cmo_step_ready_o,
+    output logic           cmo_rsp_valid_o,
+    output svl2_cmo_rsp_t  cmo_rsp_o,
+    output logic           cmo_active_o
 );
 
   // tag pipe and mshr unit
@@ -164,6 +172,9 @@ module svl2_bank
   logic [Cfg.mshrs-1:0] entry_free_q;
   logic [2:0] stage_set_valid;
   logic [2:0][15:0] stage_set;
+
+  // maintenance
+  logic [Cfg.mshrs-1:0] victim_keep;
 
   // register file views
   logic [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways;
@@ -246,7 +257,12 @@ module svl2_bank
       .credit_ready_o    (credit_ready),
       .credit_requeue_o  (credit_requeue),
       .adm_s4_o          (adm_s4),
-      .adm_s3_o          (adm_s3)
+      .adm_s3_o          (adm_s3),
+      .cmo_step_valid_i  (cmo_step_valid_i),
+      .cmo_step_i        (cmo_step_i),
+      .cmo_step_ready_o  (cmo_step_ready_o),
+      .cmo_rsp_valid_o   (cmo_rsp_valid_o),
+      .cmo_rsp_o         (cmo_rsp_o)
   );
 
   svl2_credit #(
@@ -368,7 +384,9 @@ module svl2_bank
       .wbuf_l2_idx_i         (wbuf_l2_idx_o),
       .wbuf_done_valid_o     (wbuf_done_valid_o),
       .wbuf_done_idx_o       (wbuf_done_idx_o),
-      .wbuf_done_dirty_o     (wbuf_done_dirty_o)
+      .wbuf_done_dirty_o     (wbuf_done_dirty_o),
+      .victim_keep_o         (victim_keep),
+      .cmo_active_o          (cmo_active_o)
   );
 
   svl2_snoop #(
@@ -409,7 +427,8 @@ module svl2_bank
       .snp_data_o            (snp_data),
       .wbuf_snp_valid_o      (wbuf_snp_valid_o),
       .wbuf_snp_idx_o        (wbuf_snp_idx_o),
-      .wbuf_snp_data_o       (wbuf_snp_data_o)
+      .wbuf_snp_data_o       (wbuf_snp_data_o),
+      .victim_keep_i         (victim_keep)
   );
 
   svl2_data #(

@@ -43,6 +43,20 @@ module svl2_csr
     input line_addr_t                                     mem_err_line_i,
     input logic       [ NumParts-1:0]                     bw_stall_i,
 
+    // maintenance
+    output logic            cmo_cmd_valid_o,
+    output cmo_op_e         cmo_op_o,
+    output cmo_by_e         cmo_by_o,
+    output part_id_t        cmo_part_o,
+    output logic     [31:0] cmo_addr_lo_o,
+    output logic     [ 7:0] cmo_addr_hi_o,
+    output logic            cmo_clear_done_o,
+    output logic            cmo_clear_error_o,
+    input  logic            cmo_busy_i,
+    input  logic            cmo_done_i,
+    input  logic            cmo_error_i,
+    input  logic            cmo_err_event_i,
+
     output logic irq_o
 );
 
@@ -57,6 +71,10 @@ module svl2_csr
   localparam logic [11:0] AddrEccCorrCount = 12'h020;
   localparam logic [11:0] AddrFailedWrClear = 12'h024;
   localparam logic [11:0] AddrScrubDropCount = 12'h028;
+  localparam logic [11:0] AddrCmoCtrl = 12'h030;
+  localparam logic [11:0] AddrCmoAddrLo = 12'h034;
+  localparam logic [11:0] AddrCmoAddrHi = 12'h038;
+  localparam logic [11:0] AddrCmoStatus = 12'h03c;
   localparam logic [11:0] AddrPortPart = 12'h040;
   localparam logic [11:0] AddrPortWeight = 12'h060;
   localparam logic [11:0] AddrPartWays = 12'h100;
@@ -99,6 +117,9 @@ module svl2_csr
   logic [NumParts-1:0][8:0] part_bw_tokens_q;
   logic [NumParts-1:0][15:0] part_bw_burst_q;
   logic [NumParts-1:0][15:0] part_occ_sum;
+  logic [6:0] cmo_ctrl_q;
+  logic [31:0] cmo_addr_lo_q;
+  logic [7:0] cmo_addr_hi_q;
 
   // no transfer completes while the register file is in reset
   logic ready_q;
@@ -158,6 +179,10 @@ module svl2_csr
       apb_paddr_i == AddrErrAddrHi: rd_data[7:0] = err_line_q[33:26];
       apb_paddr_i == AddrEccCorrCount: rd_data = corr_count_q;
       apb_paddr_i == AddrScrubDropCount: rd_data = scrub_drop_count_q;
+      apb_paddr_i == AddrCmoCtrl: rd_data[6:0] = cmo_ctrl_q;
+      apb_paddr_i == AddrCmoAddrLo: rd_data = cmo_addr_lo_q;
+      apb_paddr_i == AddrCmoAddrHi: rd_data[7:0] = cmo_addr_hi_q;
+      apb_paddr_i == AddrCmoStatus: rd_data[2:0] = {cmo_error_i, cmo_done_i, cmo_busy_i};
       in_block(apb_paddr_i, AddrPortPart, NumPorts): rd_data[2:0] = port_part_q[word_index];
       in_block(apb_paddr_i, AddrPortWeight, NumPorts): rd_data[3:0] = port_weight_q[word_index];
       in_block(apb_paddr_i, AddrPartWays, NumParts): rd_data[15:0] = part_ways_q[word_index];
@@ -202,6 +227,10 @@ module svl2_csr
       (32'(min_sum) <= Cfg.mshrs - 1);
   assign bw_ok = (32'(apb_pwdata_i[8:0]) <= MaxTokens) && (apb_pwdata_i[31:16] != '0);
 
+  // an op or by value outside its enumeration is refused
+  logic cmo_ctrl_ok;
+  assign cmo_ctrl_ok = (apb_pwdata_i[1:0] != 2'd3) && (apb_pwdata_i[3:2] != 2'd3);
+
   // writable offsets and refused values
   always_comb begin
     wr_ok = 1'b0;
@@ -211,6 +240,10 @@ module svl2_csr
       apb_paddr_i == AddrEccCorrCount: wr_ok = 1'b1;
       apb_paddr_i == AddrScrubDropCount: wr_ok = 1'b1;
       apb_paddr_i == AddrFailedWrClear: wr_ok = 1'b1;
+      apb_paddr_i == AddrCmoCtrl: wr_ok = cmo_ctrl_ok;
+      apb_paddr_i == AddrCmoAddrLo: wr_ok = 1'b1;
+      apb_paddr_i == AddrCmoAddrHi: wr_ok = 1'b1;
+      apb_paddr_i == AddrCmoStatus: wr_ok = 1'b1;
       in_block(apb_paddr_i, AddrPortPart, NumPorts): wr_ok = 1'b1;
       in_block(apb_paddr_i, AddrPortWeight, NumPorts): wr_ok = 1'b1;
       // a mask without an existing way would leave the partition nowhere to allocate
@@ -261,6 +294,37 @@ module svl2_csr
     end
   end
 
+  // maintenance registers; a command written while an operation runs is ignored
+  logic cmo_ctrl_wr;
+  assign cmo_ctrl_wr = wr_access && cmo_ctrl_ok && (apb_paddr_i == AddrCmoCtrl);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmo_ctrl_q <= '0;
+      cmo_addr_lo_q <= '0;
+      cmo_addr_hi_q <= '0;
+    end else if (wr_access) begin
+      if (cmo_ctrl_wr && !cmo_busy_i) begin
+        cmo_ctrl_q <= apb_pwdata_i[6:0];
+      end
+      if (apb_paddr_i == AddrCmoAddrLo) begin
+        cmo_addr_lo_q <= apb_pwdata_i;
+      end
+      if (apb_paddr_i == AddrCmoAddrHi) begin
+        cmo_addr_hi_q <= apb_pwdata_i[7:0];
+      end
+    end
+  end
+
+  assign cmo_cmd_valid_o = cmo_ctrl_wr;
+  assign cmo_op_o = cmo_op_e'(apb_pwdata_i[1:0]);
+  assign cmo_by_o = cmo_by_e'(apb_pwdata_i[3:2]);
+  assign cmo_part_o = apb_pwdata_i[6:4];
+  assign cmo_addr_lo_o = cmo_addr_lo_q;
+  assign cmo_addr_hi_o = cmo_addr_hi_q;
+  assign cmo_clear_done_o = wr_access && (apb_paddr_i == AddrCmoStatus) && apb_pwdata_i[1];
+  assign cmo_clear_error_o = wr_access && (apb_paddr_i == AddrCmoStatus) && apb_pwdata_i[2];
+
   assign part_ways_o = part_ways_q;
   assign port_part_o = port_part_q;
   assign port_weight_o = port_weight_q;
@@ -289,6 +353,12 @@ module svl2_csr
         new_err_line = data_err_line_i[b];
         new_sticky[ERR_ECC_UNCORR] = 1'b1;
       end
+    end
+    if (cmo_err_event_i) begin
+      new_err = 1'b1;
+      new_err_type = ERR_CMO;
+      new_err_line = {cmo_addr_hi_q, cmo_addr_lo_q[31:LineOffsetBits]};
+      new_sticky[ERR_CMO] = 1'b1;
     end
     if (mem_err_valid_i) begin
       new_err = 1'b1;

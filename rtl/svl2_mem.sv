@@ -48,6 +48,10 @@ module svl2_mem #(
     output svl2_pkg::err_type_e  err_type_o,
     output svl2_pkg::line_addr_t err_line_o,
 
+    // maintenance
+    output logic [Cfg.banks-1:0][2*Cfg.wbufs-1:0] pend_valid_o,
+    output logic                                  wr_resp_err_o,
+
     // AXI4 master, 256-bit
     output logic [svl2_pkg::AxiIdBits-1:0] m_axi_awid_o,
     output logic [                   39:0] m_axi_awaddr_o,
@@ -201,7 +205,9 @@ module svl2_mem #(
       .m_axi_bid_i      (m_axi_bid_i),
       .m_axi_bresp_i    (m_axi_bresp_i),
       .m_axi_bvalid_i   (m_axi_bvalid_i),
-      .m_axi_bready_o   (m_axi_bready_o)
+      .m_axi_bready_o   (m_axi_bready_o),
+      .pend_valid_o     (pend_valid_o),
+      .wr_resp_err_o    (wr_resp_err_o)
   );
 
   // error events, one source register each, round-robin out

@@ -57,7 +57,11 @@ module svl2_mem_wbuf
     input  logic [AxiIdBits-1:0] m_axi_bid_i,
     input  logic [          1:0] m_axi_bresp_i,
     input  logic                 m_axi_bvalid_i,
-    output logic                 m_axi_bready_o
+    output logic                 m_axi_bready_o,
+
+    // maintenance: pending-write entries and write responses with an error
+    output logic [Cfg.banks-1:0][2*Cfg.wbufs-1:0] pend_valid_o,
+    output logic                                  wr_resp_err_o
 );
 
   localparam int unsigned Banks = Cfg.banks;
@@ -183,6 +187,9 @@ module svl2_mem_wbuf
     b_resp_err = (b_resp_q == AxiRespSlvErr) || (b_resp_q == AxiRespDecErr);
     b_fail = b_any && (b_resp_err || b_poison);
   end
+
+  assign pend_valid_o  = pend_valid_q;
+  assign wr_resp_err_o = b_any && b_resp_err;
 
   // entries that leave this cycle
   logic [Banks-1:0] clean_free;

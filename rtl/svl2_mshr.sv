@@ -80,7 +80,11 @@ module svl2_mshr #(
     input  logic                 [WbufBits-1:0] wbuf_l2_idx_i,
     output logic                                wbuf_done_valid_o,
     output logic                 [WbufBits-1:0] wbuf_done_idx_o,
-    output logic                                wbuf_done_dirty_o
+    output logic                                wbuf_done_dirty_o,
+
+    // maintenance: victim data kept per entry, and entries still working for the sequencer
+    output logic [Cfg.mshrs-1:0] victim_keep_o,
+    output logic                 cmo_active_o
 );
 
 
@@ -146,6 +150,10 @@ module svl2_mshr #(
   logic [Cfg.mshrs-1:0] vread_landed_q;
   logic [Cfg.mshrs-1:0] vic_snoop_q;
   logic [Cfg.mshrs-1:0] l1_dirty_q;
+
+  // maintenance entries hold their line through the victim lock alone
+  logic [Cfg.mshrs-1:0] cmo_q;
+  part_id_t [Cfg.mshrs-1:0] cmo_part_q;
 
   // write-back buffer completions not yet sent
   logic [Cfg.mshrs-1:0] done_pend_q;
@@ -249,7 +257,7 @@ module svl2_mshr #(
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
       vic_release[m] = vic_lock_q[m] && (!wbuf_need_q[m] || wbuf_held_q[m])
                        && (!l2_dirty_q[m] || vread_landed_q[m]) && !vic_snoop_q[m]
-                       && !done_pend_q[m];
+                       && !done_pend_q[m] && (!cmo_q[m] || phase_q[m] == PhHold);
     end
   end
 
@@ -276,7 +284,8 @@ module svl2_mshr #(
                   && phase_q[m] == PhIdle;
       cand[m] = 1'b1;
       cand_sel[m] = SelVread;
-      if (own_free && vic_lock_q[m] && l2_dirty_q[m] && wbuf_held_q[m] && !vread_issued_q[m]) begin
+      if (own_free && vic_lock_q[m] && l2_dirty_q[m] && wbuf_held_q[m] && !vread_issued_q[m]
+          && (!cmo_q[m] || phase_q[m] == PhHold)) begin
         cand_sel[m] = SelVread;
       end else if (own_free && phase_q[m] == PhComplete) begin
         cand_sel[m] = SelComplete;
@@ -438,8 +447,9 @@ module svl2_mshr #(
   assign wb_idx = wb_owner_valid_q ? wb_owner_q : wb_pick_idx;
   assign wbuf_req_valid_o = wb_owner_valid_q || (wb_want != '0);
   assign wbuf_req_line_o = vic_line_q[wb_idx];
-  // the write-back is charged to the miss that evicts the victim
-  assign wbuf_req_part_o = req_q[wb_idx].part;
+  // the write-back is charged to the miss that evicts the victim, or for maintenance to the
+  // line's own partition
+  assign wbuf_req_part_o = cmo_q[wb_idx] ? cmo_part_q[wb_idx] : req_q[wb_idx].part;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,6 +500,7 @@ module svl2_mshr #(
       l1_dirty_q <= '0;
       done_pend_q <= '0;
       older_q <= '0;
+      cmo_q <= '0;
     end else begin
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
         logic own_accept;
@@ -550,6 +561,11 @@ module svl2_mshr #(
           snp_dirty_q[m] <= req_done_dirty_i;
         end
 
+        // a CLEAN writes the owner's dirty data into the L2 first and then reads it out
+        if (req_done_valid_i && req_done_mshr_i == MshrBits'(m) && cmo_q[m]) begin
+          l2_dirty_q[m] <= l2_dirty_q[m] || req_done_dirty_i;
+        end
+
         // victim progress
         if (wbuf_req_valid_o && wbuf_gnt_valid_i && wb_idx == MshrBits'(m)) begin
           wbuf_held_q[m] <= 1'b1;
@@ -575,7 +591,8 @@ module svl2_mshr #(
 
         // a new transaction, or a waiter taking the entry over
         if (cmd_start[m]) begin
-          phase_q[m] <= PhWait;
+          phase_q[m] <= (cmd_i.kind == OP_CMO && !cmd_i.needs_snoop) ? PhHold : PhWait;
+          cmo_q[m] <= (cmd_i.kind == OP_CMO);
           need_fill_q[m] <= cmd_i.needs_fill;
           rd_issued_q[m] <= 1'b0;
           beat_q[m] <= '0;
@@ -615,6 +632,7 @@ module svl2_mshr #(
         if (cmd_i.victim_valid) begin
           vic_line_q[m] <= cmd_i.victim_line;
         end
+        cmo_part_q[m] <= cmd_i.victim_part;
       end
       if (fill_valid_i && fill_mshr_i == MshrBits'(m)) begin
         line_q[m].data[fill_beat_i*BeatBits+:BeatBits] <= fill_data_i;
@@ -641,7 +659,7 @@ module svl2_mshr #(
   always_comb begin
     lock_idx_o = '0;
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      lock_req_match[m] = phase_q[m] != PhIdle && req_q[m].line == lock_line_i;
+      lock_req_match[m] = phase_q[m] != PhIdle && !cmo_q[m] && req_q[m].line == lock_line_i;
       lock_vic_match[m] = vic_lock_q[m] && vic_line_q[m] == lock_line_i;
       if (lock_req_match[m] || lock_vic_match[m]) begin
         lock_idx_o = MshrBits'(m);
@@ -703,6 +721,18 @@ module svl2_mshr #(
   assign alloc_idx_o = alloc_idx_q;
   assign entry_free_o = free_q;
 
+  // maintenance
+  logic [Cfg.mshrs-1:0] cmo_busy;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      cmo_busy[m] = cmo_q[m] && (phase_q[m] != PhIdle || done_pend_q[m]);
+    end
+  end
+
+  assign victim_keep_o = wbuf_need_q;
+  assign cmo_active_o  = |cmo_busy;
+
 `ifndef SYNTHESIS
   logic [MshrBits-1:0] cmd_idx;
   assign cmd_idx = MshrBits'(cmd_i.mshr);
@@ -721,7 +751,8 @@ module svl2_mshr #(
       cmd_valid_i && cmd_i.replay_done |-> phase_q[cmd_idx] == PhReplayPass);
   start_has_work_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && (cmd_i.alloc || cmd_i.takeover) |-> cmd_i.needs_fill || cmd_i.needs_snoop);
+      cmd_valid_i && (cmd_i.alloc || cmd_i.takeover)
+      |-> cmd_i.needs_fill || cmd_i.needs_snoop || (cmd_i.kind == OP_CMO && cmd_i.victim_valid));
   dirty_victim_has_wbuf_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && (cmd_i.alloc || cmd_i.takeover) && cmd_i.victim_valid && cmd_i.victim_dirty
@@ -740,7 +771,8 @@ module svl2_mshr #(
                               && victim_go_o[victim_done_mshr_i]);
   victim_l1_dirty_has_wbuf_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_done_valid_i && victim_done_l1_dirty_i |-> wbuf_need_q[victim_done_mshr_i]);
+      victim_done_valid_i && victim_done_l1_dirty_i
+      |-> wbuf_need_q[victim_done_mshr_i] || cmo_q[victim_done_mshr_i]);
   logic [Cfg.mshrs-1:0] idle_locked;
   always_comb begin
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
@@ -790,10 +822,11 @@ module svl2_mshr #(
       replay_locked[m] = vic_lock_q[m] && (phase_q[m] == PhReplay || phase_q[m] == PhReplayPass);
       done_unheld[m] = done_pend_q[m] && !(wbuf_need_q[m] && wbuf_held_q[m]);
       for (int unsigned k = 0; k < Cfg.mshrs; k++) begin
-        if (k != m && phase_q[m] != PhIdle && phase_q[k] != PhIdle && req_q[m].line == req_q[k].line) begin
+        if (k != m && phase_q[m] != PhIdle && phase_q[k] != PhIdle && !cmo_q[m] && !cmo_q[k]
+            && req_q[m].line == req_q[k].line) begin
           line_shared = 1'b1;
         end
-        if (phase_q[m] != PhIdle && vic_lock_q[k] && req_q[m].line == vic_line_q[k]) begin
+        if (phase_q[m] != PhIdle && !cmo_q[m] && vic_lock_q[k] && req_q[m].line == vic_line_q[k]) begin
           line_shared = 1'b1;
         end
         if (k != m && vic_lock_q[m] && vic_lock_q[k] && vic_line_q[m] == vic_line_q[k]) begin
@@ -818,5 +851,21 @@ module svl2_mshr #(
       wait_deq == (op_accept && op_o.kind == OP_REQ));
   one_transaction_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared);
+
+  // maintenance entries: their line is the victim record, and they never fill or grant
+  logic [Cfg.mshrs-1:0] cmo_bad;
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      cmo_bad[m] = cmo_q[m] && phase_q[m] != PhIdle &&
+          (need_fill_q[m] || phase_q[m] == PhGrant || (vic_lock_q[m] && vic_line_q[m] != req_q[m].line));
+    end
+  end
+
+  cmo_entry_shape_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmo_bad == '0);
+  cmo_start_locks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && (cmd_i.alloc || cmd_i.takeover) && cmd_i.kind == OP_CMO
+      |-> cmd_i.victim_valid && cmd_i.victim_line == cmd_i.req.line && !cmd_i.needs_fill);
 `endif
 endmodule

@@ -332,11 +332,22 @@ package svl2_pkg;
   } svl2_cmo_step_t;
 
   // bank to sequencer: RSP_COMP ends a step, RSP_RETRY refuses it and RSP_CREDIT allows one
-  // credited resend for the partition
+  // credited resend for the partition. A RETRY names the refused step's operation and line,
+  // because a step that waited on a lock can be refused long after later steps were sent.
   typedef struct packed {
     rsp_op_e op;
     part_id_t part;
+    cmo_op_e cmo;
+    line_addr_t line;
   } svl2_cmo_rsp_t;
+
+  // a maintenance step inside a bank is a request of RequesterCmo whose txn field carries the
+  // operation, so that it can wait in the wait pool and be replayed like a core request
+  typedef struct packed {
+    logic [TxnIdBits-4:0] zero;
+    logic by_way;
+    cmo_op_e op;
+  } svl2_cmo_txn_t;
 
   // mshr unit to tag pipe: internal passes
   typedef struct packed {

@@ -60,7 +60,10 @@ module svl2_snoop #(
     // victim dirty data to the write-back buffer
     output logic                                wbuf_snp_valid_o,
     output logic                 [WbufBits-1:0] wbuf_snp_idx_o,
-    output svl2_pkg::svl2_line_t                wbuf_snp_data_o
+    output svl2_pkg::svl2_line_t                wbuf_snp_data_o,
+
+    // maintenance: an INV keeps no buffer, and its victim data is dropped
+    input logic [Cfg.mshrs-1:0] victim_keep_i
 );
 
 
@@ -235,7 +238,7 @@ module svl2_snoop #(
   assign victim_done_valid_o = rsp_vic && rsp_vic_pend == '0;
   assign victim_done_mshr_o = rsp_mshr;
   assign victim_done_l1_dirty_o = vic_dirty_q[rsp_mshr] || snprsp_i.dirty;
-  assign wbuf_snp_valid_o = rsp_vic && snprsp_i.dirty;
+  assign wbuf_snp_valid_o = rsp_vic && snprsp_i.dirty && victim_keep_i[rsp_mshr];
   assign wbuf_snp_idx_o = victim_wbuf_i[rsp_mshr];
   assign wbuf_snp_data_o = snprsp_i.line_data;
 

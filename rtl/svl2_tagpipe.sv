@@ -99,7 +99,14 @@ module svl2_tagpipe #(
     output logic                                           credit_ready_o,
     output logic                                           credit_requeue_o,
     output svl2_pkg::svl2_adm_event_t                      adm_s4_o,
-    output svl2_pkg::svl2_adm_hint_t                       adm_s3_o
+    output svl2_pkg::svl2_adm_hint_t                       adm_s3_o,
+
+    // maintenance
+    input  logic                     cmo_step_valid_i,
+    input  svl2_pkg::svl2_cmo_step_t cmo_step_i,
+    output logic                     cmo_step_ready_o,
+    output logic                     cmo_rsp_valid_o,
+    output svl2_pkg::svl2_cmo_rsp_t  cmo_rsp_o
 );
 
 
@@ -237,6 +244,9 @@ module svl2_tagpipe #(
   pipe_op_t                        credit_cand;
   pipe_op_t                        scrub_cand;
   pipe_op_t                        port_cand;
+  pipe_op_t                        cmo_cand;
+  logic                            cmo_ok;
+  logic                            take_cmo;
   logic                            mshr_credit;
   logic                            credit_pass_slot;
   logic                            port_credit;
@@ -299,6 +309,9 @@ module svl2_tagpipe #(
     mshr_cand.snp_dirty = mshr_op_i.snp_dirty;
     mshr_cand.way = mshr_op_i.way[WayBits-1:0];
     mshr_cand.wbuf = mshr_op_i.wbuf;
+    if (mshr_op_i.kind == OP_REQ && mshr_op_i.req.src == requester_t'(RequesterCmo)) begin
+      mshr_cand.kind = OP_CMO;
+    end
 
     is_core = (credit_src_i < requester_t'(Cfg.cores));
     credit_cand = '0;
@@ -331,6 +344,30 @@ module svl2_tagpipe #(
     port_cand.rsv_rsp = is_core;
   end
 
+  // maintenance step; a step by way learns its line from the row in s2
+  always_comb begin
+    svl2_cmo_txn_t cmo_txn;
+    cmo_txn = '0;
+    cmo_txn.op = cmo_step_i.op;
+    cmo_txn.by_way = cmo_step_i.by_way;
+    cmo_cand = '0;
+    cmo_cand.kind = OP_CMO;
+    cmo_cand.req.src = requester_t'(RequesterCmo);
+    cmo_cand.req.txn = txn_id_t'(cmo_txn);
+    cmo_cand.req.part = cmo_step_i.part;
+    cmo_cand.req.credited = cmo_step_i.credited;
+    if (cmo_step_i.by_way) begin
+      cmo_cand.set = SetBits'(cmo_step_i.set);
+      cmo_cand.req.line = make_line('0, SetBits'(cmo_step_i.set));
+    end else begin
+      cmo_cand.set = set_of(cmo_step_i.line);
+      cmo_cand.req.line = cmo_step_i.line;
+    end
+    cmo_cand.way = WayBits'(cmo_step_i.way);
+    cmo_cand.credited = cmo_step_i.credited;
+    cmo_cand.fresh = !cmo_step_i.credited;
+  end
+
   // mshr op, then credit pass, then scrub, then port; an op on a set in s2 to s4 waits
   assign mshr_credit = credit_ok(mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp);
   assign credit_pass_slot = credit_ok(credit_cand.core, 1'b0, credit_cand.rsv_rsp);
@@ -339,15 +376,18 @@ module svl2_tagpipe #(
   assign credit_pass_ok = init_done_q && credit_valid_i && credit_pass_slot;
   assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
   assign port_ok = init_done_q && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
+  assign cmo_ok = init_done_q && cmo_step_valid_i && !set_busy(cmo_cand.set);
   assign take_mshr = mshr_ok;
-  assign take_credit = credit_pass_ok && !mshr_ok;
-  assign take_scrub = scrub_ok && !mshr_ok && !credit_pass_ok;
-  assign take_port = port_ok && !mshr_ok && !credit_pass_ok && !scrub_ok;
+  assign take_cmo = cmo_ok && !mshr_ok;
+  assign take_credit = credit_pass_ok && !mshr_ok && !cmo_ok;
+  assign take_scrub = scrub_ok && !mshr_ok && !cmo_ok && !credit_pass_ok;
+  assign take_port = port_ok && !mshr_ok && !cmo_ok && !credit_pass_ok && !scrub_ok;
   assign mshr_op_ready_o = take_mshr;
+  assign cmo_step_ready_o = take_cmo;
   assign credit_ready_o = take_credit;
   assign scrub_ready_o = take_scrub;
   assign port_op_ready_o = take_port;
-  assign s1_valid = take_mshr || take_credit || take_scrub || take_port;
+  assign s1_valid = take_mshr || take_cmo || take_credit || take_scrub || take_port;
 
   // a credited request keeps its reservation while it waits, and the wait entry that it
   // leaves here is reserved again
@@ -357,6 +397,9 @@ module svl2_tagpipe #(
     if (take_mshr) begin
       s1_op   = mshr_cand;
       s1_line = mshr_op_i.line_data;
+    end else if (take_cmo) begin
+      s1_op   = cmo_cand;
+      s1_line = '0;
     end else if (take_credit) begin
       s1_op   = credit_cand;
       s1_line = '0;
@@ -375,10 +418,13 @@ module svl2_tagpipe #(
       s4_valid_q && s4_op_q.kind != OP_CREDIT,
       s3_valid_q && s3_op_q.kind != OP_CREDIT,
       s2_valid_q && s2_op_q.kind != OP_CREDIT,
-      take_mshr || take_scrub
+      take_mshr || take_cmo || take_scrub
     };
     busy_set_o = '0;
     busy_set_o[0] = 16'(take_mshr ? mshr_cand.set : scrub_cand.set);
+    if (take_cmo) begin
+      busy_set_o[0] = 16'(cmo_cand.set);
+    end
     busy_set_o[1] = 16'(s2_op_q.set);
     busy_set_o[2] = 16'(s3_op_q.set);
     busy_set_o[3] = 16'(s4_op_q.set);
@@ -486,10 +532,31 @@ module svl2_tagpipe #(
       .part_occ_o    (part_occ_o)
   );
 
+  // s2: a step by way takes the line of its way, and hits when the way is valid
+  svl2_cmo_txn_t s2_cmo_txn;
+  pipe_op_t      s2_op_next;
+  logic          s2_hit_next;
+
+  assign s2_cmo_txn = svl2_cmo_txn_t'(s2_op_q.req.txn);
+
+  always_comb begin
+    svl2_cmo_txn_t txn;
+    s2_op_next = s2_op_q;
+    s2_hit_next = s2_hit;
+    txn = s2_cmo_txn;
+    if (s2_op_q.kind == OP_CMO && s2_cmo_txn.by_way) begin
+      txn.by_way = 1'b0;
+      s2_op_next.req.txn = txn_id_t'(txn);
+      s2_op_next.req.line = make_line(s2_row.ways[s2_op_q.way].tag, s2_op_q.set);
+      s2_hit_next = s2_row.ways[s2_op_q.way].valid;
+    end
+  end
+
   // the way that s3 decides on: the op's own way, else the hit way, else the victim
   always_comb begin
     unique case (s2_op_q.kind)
       OP_FILL, OP_VREAD, OP_SCRUB: s2_way = s2_op_q.way;
+      OP_CMO: s2_way = s2_cmo_txn.by_way ? s2_op_q.way : (s2_hit ? s2_hit_way : s2_victim);
       default: s2_way = s2_hit ? s2_hit_way : s2_victim;
     endcase
   end
@@ -515,6 +582,12 @@ module svl2_tagpipe #(
 
   assign lock_line_o = s3_op_q.req.line;
   assign s3_self = core_mask(s3_op_q.is_core, s3_op_q.core);
+
+  // only the op of the txn encoding is read past s2
+  /* verilator lint_off UNUSEDSIGNAL */
+  svl2_cmo_txn_t s3_cmo_txn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign s3_cmo_txn = svl2_cmo_txn_t'(s3_op_q.req.txn);
 
   // S4 takes or gives back an mshr or a wait entry this cycle that the registered counts do
   // not show yet. A credited request uses its reservation, keeps it while it waits and
@@ -544,6 +617,8 @@ module svl2_tagpipe #(
   ) u_decide (
       .kind_i         (s3_op_q.kind),
       .req_op_i       (s3_op_q.req.op),
+      .cmo_i          (s3_op_q.req.src == requester_t'(RequesterCmo)),
+      .cmo_op_i       (s3_cmo_txn.op),
       .self_i         (s3_self),
       .replay_i       (s3_op_q.replay),
       .rsv_i          (s3_op_q.rsv),
@@ -636,8 +711,8 @@ module svl2_tagpipe #(
         s2_op_q <= s1_op;
       end
       if (s2_valid_q) begin
-        s3_op_q <= s2_op_q;
-        s3_hit_q <= s2_hit;
+        s3_op_q <= s2_op_next;
+        s3_hit_q <= s2_hit_next;
         s3_way_q <= s2_way;
         s3_entry_q <= s2_row.ways[s2_way];
         s3_victim_ok_q <= s2_victim_ok;
@@ -679,6 +754,22 @@ module svl2_tagpipe #(
     end
   end
 
+  // maintenance step in s4
+  /* verilator lint_off UNUSEDSIGNAL */
+  svl2_cmo_txn_t s4_cmo_txn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          s4_cmo;
+  logic          s4_cmo_clean;
+  logic          s4_cmo_keep;
+  logic          s4_cmo_rsp;
+
+  assign s4_cmo_txn = svl2_cmo_txn_t'(s4_op_q.req.txn);
+  assign s4_cmo = s4_op_q.kind == OP_CMO;
+  assign s4_cmo_clean = s4_cmo && s4_cmo_txn.op == CMO_CLEAN;
+  assign s4_cmo_keep = s4_cmo_txn.op != CMO_INV;
+  assign s4_cmo_rsp = s4_valid_q && s4_dec_q.rsp_valid &&
+      s4_op_q.req.src == requester_t'(RequesterCmo);
+
   // s4: commands
   logic       [ MshrBits-1:0] s4_mshr;
   logic       [Cfg.cores-1:0] s4_victim_targets;
@@ -686,7 +777,7 @@ module svl2_tagpipe #(
   line_addr_t                 s4_victim_line;
 
   assign s4_mshr = s4_dec_q.alloc ? alloc_idx_i : s4_op_q.mshr;
-  assign s4_victim_targets = s4_dec_q.victim_valid ? s4_entry_q.pres : '0;
+  assign s4_victim_targets = (s4_dec_q.victim_valid && !s4_cmo_clean) ? s4_entry_q.pres : '0;
   assign s4_victim_line = make_line(s4_entry_q.tag, s4_op_q.set);
   assign s4_line = (s4_op_q.kind == OP_SCRUB) ? s4_victim_line : s4_op_q.req.line;
 
@@ -725,6 +816,26 @@ module svl2_tagpipe #(
     mshr_cmd_o.deferred = s4_dec_q.deferred;
     mshr_cmd_o.replay_done = s4_dec_q.replay_done;
     mshr_cmd_o.kind = s4_op_q.kind;
+
+    // a maintenance transaction keeps its own line as the victim record; INV drops the data,
+    // and CLEAN snoops through the request path and leaves the line in place
+    if (s4_cmo && s4_dec_q.victim_valid) begin
+      mshr_cmd_o.victim_needs_wbuf = s4_cmo_keep && (s4_entry_q.dirty || s4_entry_q.excl);
+      mshr_cmd_o.victim_dirty = s4_cmo_keep && s4_entry_q.dirty;
+      mshr_cmd_o.victim_excl = s4_cmo_keep && s4_entry_q.excl;
+      mshr_cmd_o.victim_needs_snoop = (s4_victim_targets != '0);
+      mshr_cmd_o.victim_pres = MaxCores'(s4_victim_targets);
+    end
+  end
+
+  // maintenance step outcome
+  always_comb begin
+    cmo_rsp_valid_o = s4_cmo_rsp;
+    cmo_rsp_o = '0;
+    cmo_rsp_o.op = s4_dec_q.rsp_op;
+    cmo_rsp_o.part = s4_op_q.req.part;
+    cmo_rsp_o.cmo = s4_cmo_txn.op;
+    cmo_rsp_o.line = s4_op_q.req.line;
   end
 
   always_comb begin
@@ -758,14 +869,15 @@ module svl2_tagpipe #(
   assign grant_wr_line_o  = s4_op_q.req.line;
 
   always_comb begin
-    data_cmd_valid_o = s4_valid_q && (s4_dec_q.data_kind != DATA_NONE || s4_dec_q.rsp_valid);
+    data_cmd_valid_o = s4_valid_q &&
+        (s4_dec_q.data_kind != DATA_NONE || (s4_dec_q.rsp_valid && !s4_cmo_rsp));
     data_cmd_o = '0;
     data_cmd_o.kind = s4_dec_q.data_kind;
     data_cmd_o.set = 16'(s4_op_q.set);
     data_cmd_o.way = 16'(s4_way_q);
     data_cmd_o.line = s4_line;
     data_cmd_o.wdata = s4_line_q;
-    data_cmd_o.rsp_valid = s4_dec_q.rsp_valid;
+    data_cmd_o.rsp_valid = s4_dec_q.rsp_valid && !s4_cmo_rsp;
     data_cmd_o.rsp_dest = s4_op_q.req.src;
     data_cmd_o.rsp.op = s4_dec_q.rsp_op;
     data_cmd_o.rsp.txn = s4_op_q.req.txn;
@@ -801,10 +913,11 @@ module svl2_tagpipe #(
       adm_s4_o.part = s4_op_q.req.part;
     end
     adm_s3_o = '0;
-    if (s3_valid_q && s3_op_q.kind == OP_REQ && !s3_op_q.credited && !s3_gate) begin
+    if (s3_valid_q && (s3_op_q.kind == OP_REQ || s3_op_q.kind == OP_CMO) && !s3_op_q.credited &&
+        !s3_gate) begin
       adm_s3_o.alloc = 1'b1;
       adm_s3_o.wait_entry = !(s3_op_q.fresh && wait_hold_i);
-      adm_s3_o.fill = !s3_hit_q;
+      adm_s3_o.fill = !s3_hit_q && s3_op_q.kind == OP_REQ;
       adm_s3_o.part = s3_op_q.req.part;
     end
   end
@@ -904,6 +1017,36 @@ module svl2_tagpipe #(
   grant_writes_own_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> (s4_dec_q.upd_entry.pres & s4_self_a) != '0);
+  // maintenance steps
+  localparam int unsigned CmoStepGap = 8;
+  logic [$clog2(CmoStepGap)-1:0] cmo_gap_a;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmo_gap_a <= '0;
+    end else if (take_cmo) begin
+      cmo_gap_a <= $clog2(CmoStepGap)'(CmoStepGap - 1);
+    end else if (cmo_gap_a != '0) begin
+      cmo_gap_a <= cmo_gap_a - 1'b1;
+    end
+  end
+
+  cmo_one_slot_in_eight_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_cmo |-> cmo_gap_a == '0);
+  cmo_step_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmo_step_valid_i && !cmo_step_ready_o |=> cmo_step_valid_i && $stable(
+      cmo_step_i
+  ));
+  cmo_rsp_kind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmo_rsp_valid_o |-> cmo_rsp_o.op inside {RSP_COMP, RSP_RETRY, RSP_CREDIT});
+  cmo_step_no_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_op_q.req.src == requester_t'(RequesterCmo) |-> !s4_dec_q.grant &&
+      !s4_dec_q.needs_fill);
+  cmo_by_way_resolved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s3_op_q.kind == OP_CMO |-> !s3_cmo_txn.by_way);
   for (genvar c = 0; c < Cfg.cores; c++) begin : gen_counter_a
     logic [GrantCountBits+1:0] grant_next_wide;
     logic [  RspCountBits+1:0] rsp_next_wide;

@@ -5,6 +5,8 @@ module svl2_tagpipe_decide #(
     // op in s3
     input svl2_pkg::pipe_kind_e                 kind_i,
     input svl2_pkg::req_op_e                    req_op_i,
+    input logic                                 cmo_i,
+    input svl2_pkg::cmo_op_e                    cmo_op_i,
     input logic                 [Cfg.cores-1:0] self_i,
     input logic                                 replay_i,
     input logic                                 rsv_i,
@@ -81,6 +83,8 @@ module svl2_tagpipe_decide #(
   logic clean_present;
   logic hit_needs_snoop;
   logic wb_from_owner;
+  logic cmo_inval;
+  logic cmo_work;
 
   // direct grant kind from the others that remain present
   function automatic rsp_op_e grant_kind(logic [Cfg.cores-1:0] remaining);
@@ -102,6 +106,16 @@ module svl2_tagpipe_decide #(
   assign clean_present = (req_op_i == REQ_CLEAN_UNIQUE) && self_present;
   assign hit_needs_snoop = read_shared ? (way_excl_i && others != '0) : (others != '0);
   assign wb_from_owner = way_excl_i && (way_pres_i == self_i) && (self_i != '0);
+
+  // maintenance: CLEAN works on an owned or dirty line, INV on a held one, CLEAN_INV on either
+  assign cmo_inval = (cmo_op_i != CMO_CLEAN);
+  always_comb begin
+    unique case (cmo_op_i)
+      CMO_CLEAN: cmo_work = way_excl_i || way_dirty_i;
+      CMO_INV:   cmo_work = (way_pres_i != '0);
+      default:   cmo_work = (way_pres_i != '0) || way_dirty_i;
+    endcase
+  end
 
   always_comb begin
     rsp_op_e kind_of_grant;
@@ -233,12 +247,13 @@ module svl2_tagpipe_decide #(
         upd_dirty_o = way_dirty_i || snp_dirty_i;
         upd_excl_o = 1'b0;
         upd_pres_o = kept_others | (way_pres_i & self_i);
-        if (rsv_i) begin
+        if (rsv_i && !cmo_i) begin
           grant_o = 1'b1;
           kind_of_grant = grant_kind(kept_others);
         end else begin
           data_kind_o = snp_dirty_i ? DATA_WRITE : DATA_NONE;
-          deferred_o  = 1'b1;
+          deferred_o  = !cmo_i;
+          done_o      = cmo_i;
         end
       end
 
@@ -249,6 +264,61 @@ module svl2_tagpipe_decide #(
 
       OP_VREAD: begin
         data_kind_o = DATA_READ;
+        // a CLEAN reads its line into the write-back buffer and marks it clean in one pass
+        if (cmo_i && !cmo_inval && way_valid_i) begin
+          upd_en_o = 1'b1;
+          upd_dirty_o = 1'b0;
+        end
+      end
+
+      OP_CMO: begin
+        replay_done_o = replay_i;
+        if (!hit_i) begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_COMP;
+        end else if (locked) begin
+          if (wait_free_i) begin
+            wait_valid_o = 1'b1;
+            wait_kind_o  = lock_victim_i ? WAIT_VICTIM : WAIT_LINE;
+          end else begin
+            rsp_valid_o = 1'b1;
+            rsp_op_o = RSP_RETRY;
+          end
+        end else if (!cmo_work) begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_COMP;
+          if (cmo_inval) begin
+            upd_en_o = 1'b1;
+            upd_valid_o = 1'b0;
+            upd_dirty_o = 1'b0;
+            upd_excl_o = 1'b0;
+            upd_pres_o = '0;
+            occ_dec_o = 1'b1;
+          end
+        end else if (part_ok_i && (replay_i || mshr_free_i)) begin
+          // the step ends here for the sequencer, which then watches the bank's maintenance
+          // entries until they finish
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_COMP;
+          alloc_o = !replay_i;
+          takeover_o = replay_i;
+          replay_done_o = 1'b0;
+          victim_valid_o = 1'b1;
+          needs_snoop_o = !cmo_inval && way_excl_i;
+          snoop_op_o = SNP_SHARED;
+          snoop_targets_o = (!cmo_inval && way_excl_i) ? way_pres_i : '0;
+          if (cmo_inval) begin
+            upd_en_o = 1'b1;
+            upd_valid_o = 1'b0;
+            upd_dirty_o = 1'b0;
+            upd_excl_o = 1'b0;
+            upd_pres_o = '0;
+            occ_dec_o = 1'b1;
+          end
+        end else begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_RETRY;
+        end
       end
 
       OP_SCRUB: begin

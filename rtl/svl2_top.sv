@@ -125,6 +125,28 @@ module svl2_top
   logic [NumParts-1:0][15:0] part_bw_burst;
   logic [NumParts-1:0] bw_stall;
 
+  // maintenance
+  logic cmo_cmd_valid;
+  cmo_op_e cmo_op;
+  cmo_by_e cmo_by;
+  part_id_t cmo_part;
+  logic [31:0] cmo_addr_lo;
+  logic [7:0] cmo_addr_hi;
+  logic cmo_clear_done;
+  logic cmo_clear_error;
+  logic cmo_busy;
+  logic cmo_done;
+  logic cmo_error;
+  logic cmo_err_event;
+  logic [Cfg.banks-1:0] cmo_step_valid;
+  svl2_cmo_step_t [Cfg.banks-1:0] cmo_step;
+  logic [Cfg.banks-1:0] cmo_step_ready;
+  logic [Cfg.banks-1:0] cmo_rsp_valid;
+  svl2_cmo_rsp_t [Cfg.banks-1:0] cmo_rsp;
+  logic [Cfg.banks-1:0] cmo_active;
+  logic [Cfg.banks-1:0][2*Cfg.wbufs-1:0] pend_valid;
+  logic wr_resp_err;
+
   // port and banks
   logic [Cfg.banks-1:0] init_done;
   logic [Cfg.banks-1:0] bank_op_valid;
@@ -357,7 +379,13 @@ module svl2_top
         .rsv_part_o        (rsv_part[b]),
         .retry_pending_o   (retry_pending[b]),
         .token_ok_i        (token_ok[b]),
-        .arb_token_ok_i    (arb_token_ok[b])
+        .arb_token_ok_i    (arb_token_ok[b]),
+        .cmo_step_valid_i  (cmo_step_valid[b]),
+        .cmo_step_i        (cmo_step[b]),
+        .cmo_step_ready_o  (cmo_step_ready[b]),
+        .cmo_rsp_valid_o   (cmo_rsp_valid[b]),
+        .cmo_rsp_o         (cmo_rsp[b]),
+        .cmo_active_o      (cmo_active[b])
     );
   end
 
@@ -418,6 +446,8 @@ module svl2_top
       .err_valid_o      (mem_err_valid),
       .err_type_o       (mem_err_type),
       .err_line_o       (mem_err_line),
+      .pend_valid_o     (pend_valid),
+      .wr_resp_err_o    (wr_resp_err),
       .m_axi_awid_o     (m_axi_awid_o),
       .m_axi_awaddr_o   (m_axi_awaddr_o),
       .m_axi_awlen_o    (m_axi_awlen_o),
@@ -489,7 +519,47 @@ module svl2_top
       .mem_err_type_i   (mem_err_type),
       .mem_err_line_i   (mem_err_line),
       .bw_stall_i       (bw_stall),
+      .cmo_cmd_valid_o  (cmo_cmd_valid),
+      .cmo_op_o         (cmo_op),
+      .cmo_by_o         (cmo_by),
+      .cmo_part_o       (cmo_part),
+      .cmo_addr_lo_o    (cmo_addr_lo),
+      .cmo_addr_hi_o    (cmo_addr_hi),
+      .cmo_clear_done_o (cmo_clear_done),
+      .cmo_clear_error_o(cmo_clear_error),
+      .cmo_busy_i       (cmo_busy),
+      .cmo_done_i       (cmo_done),
+      .cmo_error_i      (cmo_error),
+      .cmo_err_event_i  (cmo_err_event),
       .irq_o            (irq_o)
+  );
+
+  svl2_cmo_seq #(
+      .Cfg(Cfg)
+  ) u_cmo_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (&init_done),
+      .cmd_valid_i  (cmo_cmd_valid),
+      .cmd_op_i     (cmo_op),
+      .cmd_by_i     (cmo_by),
+      .cmd_part_i   (cmo_part),
+      .cmd_addr_lo_i(cmo_addr_lo),
+      .cmd_addr_hi_i(cmo_addr_hi),
+      .clear_done_i (cmo_clear_done),
+      .clear_error_i(cmo_clear_error),
+      .busy_o       (cmo_busy),
+      .done_o       (cmo_done),
+      .error_o      (cmo_error),
+      .err_event_o  (cmo_err_event),
+      .step_valid_o (cmo_step_valid),
+      .step_o       (cmo_step),
+      .step_ready_i (cmo_step_ready),
+      .rsp_valid_i  (cmo_rsp_valid),
+      .rsp_i        (cmo_rsp),
+      .active_i     (cmo_active),
+      .pend_valid_i (pend_valid),
+      .wr_resp_err_i(wr_resp_err)
   );
 
 endmodule

@@ -1885,6 +1885,131 @@ task automatic test_reset_regs();
   report_case("reset_during_register_access", hits, resets);
 endtask
 
+// maintenance bring-up: one operation of each kind on lines whose outcome the golden model
+// already knows, and a CLEAN_INV of the whole cache in traffic
+task automatic cmo_command(input logic [31:0] ctrl, input logic [31:0] lo, input logic [7:0] hi,
+                           output logic [31:0] status, output int cycles);
+  int start = cycle;
+  apb_write(RegCmoAddrLo, lo);
+  apb_write(RegCmoAddrHi, 32'(hi));
+  apb_write(RegCmoCtrl, ctrl);
+  start = cycle;
+  do begin
+    apb_read(RegCmoStatus, status);
+  end while (status[0] && cycle - start < 400000 && !abort);
+  cycles = cycle - start;
+  if (status[0]) begin
+    model.fail($sformatf("maintenance command %08h still busy after %0d cycles", ctrl, cycles));
+    abort = 1;
+  end
+endtask
+
+function automatic logic [31:0] cmo_ctrl(cmo_op_e op, cmo_by_e by, int part);
+  return 32'({3'(part), by, op});
+endfunction
+
+function automatic logic [31:0] cmo_lo(line_addr_t line);
+  return {line[25:0], 6'b0};
+endfunction
+
+task automatic expect_cmo_status(logic [31:0] status, bit error, string what);
+  expect_true(status[2:0] == {error, 2'b10}, $sformatf("%s: CMO_STATUS %08h", what, status));
+  apb_write(RegCmoStatus, 32'h6);
+endtask
+
+// the whole-cache commands charge a partition that no core uses, so that the maintenance retries,
+// which the ports do not show, stay out of the cores' PART_RETRY counts
+localparam int CmoPart = 7;
+
+task automatic test_cmo();
+  line_addr_t a = line_at(0, 1, 3);
+  line_addr_t b = line_at(Cfg.banks - 1, 2, 5);
+  line_addr_t c = line_at(0, 3, 7);
+  logic [31:0] status;
+  longint writes;
+  longint reads;
+  int cycles;
+  int t;
+  model.quiet_maintenance = 1;
+  for (int k = 0; k < Cores; k++) l1[k].keep_shared_pct = 0;
+
+  // CLEAN_INV of a modified line: SnpInv, then the dirty data goes to memory
+  t = l1[0].store(a, 1, 64'h1111_2222_3333_4444);
+  wait_op(0, t);
+  writes = model.get_stat("mem_writes");
+  cmo_command(cmo_ctrl(CMO_CLEAN_INV, CMO_BY_ADDR, 0), cmo_lo(a), a[33:26], status, cycles);
+  expect_cmo_status(status, 0, "CLEAN_INV by address");
+  expect_true(l1[0].state_of(a) == L1_I, "CLEAN_INV leaves the owner in I");
+  expect_true(model.get_stat("mem_writes") == writes + 1, "CLEAN_INV writes the line once");
+  expect_true(memory.read(a)[127:64] == 64'h1111_2222_3333_4444, "CLEAN_INV: memory holds the store");
+
+  // CLEAN of a modified line: the owner answers I with data, the L2 keeps the line clean
+  t = l1[1].store(b, 2, 64'h5555_6666_7777_8888);
+  wait_op(1, t);
+  writes = model.get_stat("mem_writes");
+  cmo_command(cmo_ctrl(CMO_CLEAN, CMO_BY_ADDR, 1), cmo_lo(b), b[33:26], status, cycles);
+  expect_cmo_status(status, 0, "CLEAN by address");
+  expect_true(model.get_stat("mem_writes") == writes + 1, "CLEAN writes the line once");
+  reads = model.get_stat("mem_reads");
+  t = l1[2].load(b, 2);
+  wait_op(2, t);
+  expect_load(2, t, 64'h5555_6666_7777_8888, 0, "load after CLEAN");
+  expect_true(model.get_stat("mem_reads") == reads, "the line stays in the L2 after CLEAN");
+  cmo_command(cmo_ctrl(CMO_CLEAN, CMO_BY_ADDR, 1), cmo_lo(b), b[33:26], status, cycles);
+  expect_cmo_status(status, 0, "CLEAN of a clean line");
+
+  // INV of a line dirty in the L2 alone: the data is dropped, memory's copy comes back
+  t = l1[3].store(c, 0, 64'h9999_aaaa_bbbb_cccc);
+  wait_op(3, t);
+  expect_true(l1[3].drop(c, 3), "INV: WriteBack not started");
+  wait_line_free(3, c);
+  writes = model.get_stat("mem_writes");
+  cmo_command(cmo_ctrl(CMO_INV, CMO_BY_ADDR, 2), cmo_lo(c), c[33:26], status, cycles);
+  expect_cmo_status(status, 0, "INV by address");
+  expect_true(model.get_stat("mem_writes") == writes, "INV writes nothing");
+  model.get(c).data = memory.read(c);
+  t = l1[0].load(c, 0);
+  wait_op(0, t);
+  expect_load(0, t, initial_line(c)[63:0], 0, "load after INV");
+
+  // refused commands
+  cmo_command(cmo_ctrl(CMO_INV, CMO_BY_SET_WAY, 0), 32'(Cfg.ways) << 16, 8'h0, status, cycles);
+  expect_cmo_status(status, 1, "SET_WAY with a way out of range");
+  check_error_status(1, ERR_CMO, line_addr_t'((32'(Cfg.ways) << 16) >> LineOffsetBits));
+  clear_error_status();
+  apb_write(RegCmoCtrl, 32'h3, 1);
+
+  // CLEAN_INV of everything while the cores run, then the sweep compares every line
+  build_footprint(4, 2 * Cfg.ways, 64);
+  for (int k = 0; k < Cores; k++) begin
+    l1[k].op_pct = 30;
+    l1[k].unique_pct = 30;
+  end
+  wait_cycles(2000);
+  writes = model.get_stat("mem_writes");
+  cmo_command(cmo_ctrl(CMO_CLEAN_INV, CMO_BY_ALL, CmoPart), 0, 0, status, cycles);
+  expect_cmo_status(status, 0, "CLEAN_INV of everything in traffic");
+  $display("STAT cmo_clean_inv_all_traffic_cycles %0d", cycles);
+
+  // a command written while busy is ignored and sets ERROR
+  stop_traffic();
+  wait_quiet(30000);
+  apb_write(RegCmoCtrl, cmo_ctrl(CMO_CLEAN, CMO_BY_ALL, CmoPart));
+  apb_write(RegCmoCtrl, cmo_ctrl(CMO_INV, CMO_BY_ALL, CmoPart));
+  cmo_command(cmo_ctrl(CMO_CLEAN, CMO_BY_ALL, CmoPart), 0, 0, status, cycles);
+  expect_true(status[2:0] == 3'b110, $sformatf("command while busy: CMO_STATUS %08h", status));
+  apb_write(RegCmoStatus, 32'h6);
+  clear_error_status();
+
+  // an idle CLEAN of everything
+  cmo_command(cmo_ctrl(CMO_CLEAN, CMO_BY_ALL, CmoPart), 0, 0, status, cycles);
+  expect_cmo_status(status, 0, "idle CLEAN of everything");
+  $display("STAT cmo_clean_all_idle_cycles %0d", cycles);
+  apb_read(RegPartRetry + 12'(4 * CmoPart), status);
+  $display("STAT cmo_part_retries %0d", status);
+  model.retry_count[CmoPart] = int'(status);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -1913,6 +2038,7 @@ task automatic run_test(string name);
     "quota": test_quota();
     "reg_traffic": test_reg_traffic();
     "reset_regs": test_reset_regs();
+    "cmo": test_cmo();
     default: model.fail($sformatf("unknown test %s", name));
   endcase
 endtask
