@@ -1279,7 +1279,10 @@ both banks (ALL).
 A step on an invalid way or on a line that the L2 does not hold does nothing. A line that is
 being filled is not yet held, and a line whose eviction has started is no longer held. The
 sequencer walks the lines through the pipes and uses at most one pipe slot in eight in each
-bank, so an ALL operation takes at least ``8 * sets * ways`` cycles. The steps of an ALL
+bank, so an ALL operation takes at least ``8 * sets * ways`` cycles. The limit counts the
+steps that the sequencer sends. The replay of a step that waited on a line and the passes of
+a step's own transaction (snoop completion and the read into the write-back buffer) go with
+the bank's other MSHR passes. The steps of an ALL
 operation walk the ways of set 0 first, in both banks at once. A step meets other requests as
 any transaction does, and the order between a step and a core request on one line is free. An
 ALL operation acts on each line as the line is at the time of its own step, so a line brought

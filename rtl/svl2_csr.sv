@@ -468,6 +468,12 @@ module svl2_csr
   ) |-> 32'(part_mshr_min_q[0]) + 32'(part_mshr_min_q[1]) + 32'(part_mshr_min_q[2]) +
       32'(part_mshr_min_q[3]) + 32'(part_mshr_min_q[4]) + 32'(part_mshr_min_q[5]) +
       32'(part_mshr_min_q[6]) + 32'(part_mshr_min_q[7]) <= Cfg.mshrs - 1);
+  cmo_ctrl_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmo_busy_i |=> $stable(cmo_ctrl_q));
+  cmo_cmd_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmo_cmd_valid_o |-> cmo_op_o inside {CMO_CLEAN, CMO_INV, CMO_CLEAN_INV} &&
+      cmo_by_o inside {CMO_BY_ADDR, CMO_BY_SET_WAY, CMO_BY_ALL});
   irq_needs_error_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o |-> (err_sticky_q != '0));
 `endif
