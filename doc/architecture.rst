@@ -555,7 +555,9 @@ waiters and replay when it releases. The request lock is not used, and the way s
 until the entry is free. CLEAN and INV without snoops start in the hold phase. CLEAN with a
 snoop runs the snoop completion first, and its ``OP_VREAD`` and victim release wait for the
 hold phase, so that the buffer gets the data written by ``OP_SNPDONE``. The snoop unit drops
-victim snoop data when the entry holds no buffer (``victim_keep``). A maintenance write-back is
+victim snoop data when the entry holds no buffer (``victim_keep``). It sends the victim snoops
+of INV and CLEAN_INV with ``id.victim`` low, because no miss evicts the line, and routes their
+responses to the victim set by the entry (``victim_cmo``). A maintenance write-back is
 charged to the line's partition, which the entry keeps for its buffer request.
 
 io bridge

@@ -855,7 +855,7 @@ both flits of a WriteBack.
      - MSHR of the transaction that needs the snoop
    * - ``id.victim``
      - 0
-     - The snoop evicts a victim line
+     - The snoop evicts the victim line of a miss. Maintenance snoops have it low.
 
 .. list-table:: SNPRSP beat, svl2_snprsp_t, 269 bits
    :header-rows: 1
@@ -1123,7 +1123,7 @@ The L2 snoops for four reasons. A ReadShared or an io read sends SnpShared to th
 owner. A ReadUnique, a CleanUnique, an io write or an INV or CLEAN_INV maintenance step sends
 SnpInv to the other present cores. A CLEAN maintenance step sends SnpShared to the exclusive
 owner. A miss that evicts a line sends SnpInv to every core present for the victim, and such a
-snoop has ``id.victim`` high.
+snoop has ``id.victim`` high. Every other snoop, maintenance snoops included, has it low.
 
 A core has at most one outstanding snoop per line, and its outstanding snoops have distinct IDs.
 Dirty data in the response to a request's snoop is written into the L2 and forwarded to the

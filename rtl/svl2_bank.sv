@@ -175,6 +175,7 @@ module svl2_bank
 
   // maintenance
   logic [Cfg.mshrs-1:0] victim_keep;
+  logic [Cfg.mshrs-1:0] victim_cmo;
 
   // register file views
   logic [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways;
@@ -386,6 +387,7 @@ module svl2_bank
       .wbuf_done_idx_o       (wbuf_done_idx_o),
       .wbuf_done_dirty_o     (wbuf_done_dirty_o),
       .victim_keep_o         (victim_keep),
+      .victim_cmo_o          (victim_cmo),
       .cmo_active_o          (cmo_active_o)
   );
 
@@ -428,7 +430,8 @@ module svl2_bank
       .wbuf_snp_valid_o      (wbuf_snp_valid_o),
       .wbuf_snp_idx_o        (wbuf_snp_idx_o),
       .wbuf_snp_data_o       (wbuf_snp_data_o),
-      .victim_keep_i         (victim_keep)
+      .victim_keep_i         (victim_keep),
+      .victim_cmo_i          (victim_cmo)
   );
 
   svl2_data #(

@@ -82,8 +82,10 @@ module svl2_mshr #(
     output logic                 [WbufBits-1:0] wbuf_done_idx_o,
     output logic                                wbuf_done_dirty_o,
 
-    // maintenance: victim data kept per entry, and entries still working for the sequencer
+    // maintenance: victim data kept per entry, entries whose victim snoops serve a step, and
+    // entries still working for the sequencer
     output logic [Cfg.mshrs-1:0] victim_keep_o,
+    output logic [Cfg.mshrs-1:0] victim_cmo_o,
     output logic                 cmo_active_o
 );
 
@@ -731,6 +733,7 @@ module svl2_mshr #(
   end
 
   assign victim_keep_o = wbuf_need_q;
+  assign victim_cmo_o  = cmo_q & ~need_snoop_q;
   assign cmo_active_o  = |cmo_busy;
 
 `ifndef SYNTHESIS

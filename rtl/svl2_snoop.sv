@@ -62,8 +62,10 @@ module svl2_snoop #(
     output logic                 [WbufBits-1:0] wbuf_snp_idx_o,
     output svl2_pkg::svl2_line_t                wbuf_snp_data_o,
 
-    // maintenance: an INV keeps no buffer, and its victim data is dropped
-    input logic [Cfg.mshrs-1:0] victim_keep_i
+    // maintenance: an INV keeps no buffer, and its victim data is dropped; the victim snoops of
+    // a step go out with the victim bit low, because no miss evicts the line
+    input logic [Cfg.mshrs-1:0] victim_keep_i,
+    input logic [Cfg.mshrs-1:0] victim_cmo_i
 );
 
 
@@ -182,7 +184,7 @@ module svl2_snoop #(
       queue_in[c].line = victim ? vic_line_q[mshr] : req_line_q[mshr];
       queue_in[c].id.bank = 1'(BankIndex);
       queue_in[c].id.mshr = MaxMshrIdBits'(mshr);
-      queue_in[c].id.victim = victim;
+      queue_in[c].id.victim = victim && !victim_cmo_i[mshr];
     end
 
     assign queue_push[c] = issue_any[c] && !queue_full[c];
@@ -219,8 +221,8 @@ module svl2_snoop #(
 
   assign rsp_core = Cfg.cores'(1) << snprsp_i.core;
   assign rsp_mshr = MshrBits'(snprsp_i.id.mshr);
-  assign rsp_req = snprsp_valid_i && !snprsp_i.id.victim;
-  assign rsp_vic = snprsp_valid_i && snprsp_i.id.victim;
+  assign rsp_req = snprsp_valid_i && !snprsp_i.id.victim && !victim_cmo_i[rsp_mshr];
+  assign rsp_vic = snprsp_valid_i && (snprsp_i.id.victim || victim_cmo_i[rsp_mshr]);
   assign rsp_req_pend = req_pend_q[rsp_mshr] & ~rsp_core;
   assign rsp_vic_pend = vic_pend_q[rsp_mshr] & ~rsp_core;
   assign rsp_keep = req_keep_q[rsp_mshr] | ((snprsp_i.final_state == FINAL_S) ? rsp_core : '0);
@@ -393,9 +395,12 @@ module svl2_snoop #(
   rsp_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       snprsp_valid_i |-> snprsp_i.id.bank == 1'(BankIndex)
-      && (snprsp_i.id.victim
+      && (rsp_vic
           ? ((vic_pend_q[rsp_mshr] & ~vic_todo_q[rsp_mshr] & rsp_core) != '0)
           : ((req_pend_q[rsp_mshr] & ~req_todo_q[rsp_mshr] & rsp_core) != '0)));
+  cmo_rsp_victim_low_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snprsp_valid_i && victim_cmo_i[rsp_mshr] |-> !snprsp_i.id.victim);
   victim_rsp_clean_shared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_vic |-> snprsp_i.final_state == FINAL_I);
