@@ -29,6 +29,7 @@ class svl2_tb_l1;
   int silent_pct = 50;
   int max_ops = 8;
   bit drop_after_load;
+  int drop_after_load_kind = 1;
   bit part_override;
   part_id_t part;
   int random_part_pct = 0;
@@ -285,7 +286,7 @@ class svl2_tb_l1;
         perform(l, op);
         if (!op.store && drop_after_load && l.waiters.size() == 0 &&
             (l.state == L1_S || l.state == L1_E)) begin
-          void'(drop(line, 1));
+          void'(drop(line, drop_after_load_kind));
         end
         continue;
       end

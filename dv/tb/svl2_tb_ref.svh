@@ -1,3 +1,5 @@
+typedef class svl2_tb_cmo;
+
 class svl2_tb_memory;
   line_data_t image[line_addr_t];
 
@@ -55,6 +57,7 @@ class svl2_tb_ref;
   bit quiet_maintenance;
   svl2_tb_memory memory;
   svl2_tb_line lines[line_addr_t];
+  svl2_tb_cmo cmo;
 
   // partition accounting
   part_id_t port_part[MaxCores];
@@ -142,6 +145,7 @@ class svl2_tb_ref;
   // reset drops every copy and transaction; memory keeps what was written
   function void reset();
     lines.delete();
+    if (cmo != null) cmo.reset();
     failed_table.delete();
     for (int b = 0; b < MaxBanks; b++) failed_count[b] = 0;
     failed_overflow = 0;
@@ -250,6 +254,7 @@ class svl2_tb_ref;
   function void on_store(int core, line_addr_t line, int word, logic [7:0] mask,
                          logic [63:0] value);
     svl2_tb_line rec = get(line);
+    line_data_t old_data = rec.data;
     count("stores");
     trace(line, $sformatf("core %0d stores word %0d mask %02h", core, word, mask));
     if (rec.state[core] != L1_E && rec.state[core] != L1_M) begin
@@ -264,6 +269,7 @@ class svl2_tb_ref;
     rec.state[core] = L1_M;
     rec.data[word*64+:64] = merge_word(rec.data[word*64+:64], value, mask);
     if (mask == FullWordMask) rec.poison[word] = 1'b0;
+    if (cmo != null) cmo.on_store(line, old_data, rec.data);
   endfunction
 
   function void set_state(int core, line_addr_t line, l1_state_e state);
@@ -401,6 +407,7 @@ class svl2_tb_ref;
       fail($sformatf("%s %s, which is not the exclusive owner", what, where(core, snp.line)));
     end
     if (quiet_maintenance) return;
+    if (cmo != null && cmo.explains_snoop(core, snp)) return;
     reason = 0;
     for (int c = 0; c < cores; c++) begin
       if (c == core || !rec.pending_sent[c]) continue;
@@ -453,6 +460,12 @@ class svl2_tb_ref;
     bit mixed;
     count("mem_reads");
     image = memory.read(line);
+    if (cmo != null && cmo.may_discard(line) && !rec.unknown) begin
+      rec.data = image;
+      rec.poison = '0;
+      count("maintenance_discard_fills");
+    end
+    if (cmo != null) cmo.fill_seen(line);
     trace(line, $sformatf("memory read, failed-write entry %0b, unknown %0b", failed_table.exists(line), rec.unknown));
 
     // a fill is issued only for a line that no cache holds, so memory must be current; poison
@@ -539,16 +552,19 @@ class svl2_tb_ref;
   function void on_mem_write(line_addr_t line, line_data_t data, logic [1:0] resp);
     svl2_tb_line rec = get(line);
     bit failed;
+    bit stays;
     count("mem_writes");
     trace(line, $sformatf("memory write, resp %0d, golden poison %02h", resp, rec.poison));
+    stays = cmo != null && cmo.line_stays(line);
+    if (cmo != null) cmo.on_write(line);
     for (int c = 0; c < cores; c++) begin
-      if (rec.state[c] != L1_I) begin
+      if (rec.state[c] != L1_I && !(cmo != null && cmo.holder_allowed(line, rec.state[c]))) begin
         fail($sformatf("memory write of line 0x%09h while core %0d holds %s", line, c,
                        state_name(rec.state[c])));
       end
     end
     failed = (resp != 2'b00) || (rec.poison != '0);
-    if (!rec.unknown) begin
+    if (!rec.unknown && !(cmo != null && cmo.older_version(line, data, rec.poison))) begin
       for (int w = 0; w < WordsPerLine; w++) begin
         if (!rec.poison[w] && data[w*64+:64] !== rec.data[w*64+:64]) begin
           fail($sformatf("memory write of line 0x%09h word %0d: %016h, expected %016h", line, w,
@@ -561,7 +577,7 @@ class svl2_tb_ref;
       count(resp != 2'b00 ? "write_errors" : "poisoned_writes");
       if (resp != 2'b00) error_event(ERR_WB_RESP);
       if (rec.poison != '0) error_event(ERR_WB_POISON);
-      rec.poison = '1;
+      if (!stays) rec.poison = '1;
       if (!failed_table.exists(line)) begin
         if (failed_count[bank_of(line)] < failed_entries) begin
           failed_table[line] = 1;

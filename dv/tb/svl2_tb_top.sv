@@ -218,6 +218,7 @@ module svl2_tb_top;
   // models
   svl2_tb_memory memory;
   svl2_tb_ref model;
+  svl2_tb_cmo cmo;
   svl2_tb_l1 l1[Cores];
   svl2_tb_axi_mem mem;
   bit models_ready;
@@ -490,12 +491,15 @@ module svl2_tb_top;
   endtask
 
   `include "svl2_tb_tests.svh"
+  `include "svl2_tb_cmo_tests.svh"
 
   initial begin
     int seed;
     memory = new();
     model = new(Cores, Cfg.banks, Cfg.failed_wr_entries, memory);
     model.set_mshrs(Cfg.mshrs);
+    cmo = new(model, memory, Cfg.banks, Cfg.sets);
+    model.cmo = cmo;
     for (int c = 0; c < Cores; c++) l1[c] = new(c, Cfg, model);
     mem = new(Cfg.banks, model, memory);
     seed = arg_int("seed", 1);

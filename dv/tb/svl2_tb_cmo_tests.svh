@@ -1,0 +1,768 @@
+// maintenance operations at the top level
+
+// line states that the directed tests set up before a command
+localparam int CaseInvalid = 0;
+localparam int CaseClean = 1;
+localparam int CaseDirty = 2;
+localparam int CaseShared = 3;
+localparam int CaseExclusive = 4;
+localparam int CaseModified = 5;
+localparam int CaseCount = 6;
+
+localparam logic [31:0] CmoBusy = 32'h1;
+localparam logic [31:0] CmoDone = 32'h2;
+localparam logic [31:0] CmoError = 32'h4;
+
+longint cmo_written;
+line_addr_t no_lines[$];
+int cmo_steps_per_bank = Cfg.sets * Cfg.ways;
+
+// one step per bank in eight cycles at most, so an ALL command spans at least this
+int cmo_all_min_cycles = 8 * (Cfg.sets * Cfg.ways - 1) + 1;
+
+function automatic string case_name(int kind);
+  case (kind)
+    CaseInvalid: return "invalid";
+    CaseClean: return "clean";
+    CaseDirty: return "dirty in the L2";
+    CaseShared: return "shared by several cores";
+    CaseExclusive: return "exclusive in one core";
+    default: return "modified in one core";
+  endcase
+endfunction
+
+function automatic string pick(bit condition, string when_true, string when_false);
+  return condition ? when_true : when_false;
+endfunction
+
+function automatic string op_name(cmo_op_e op);
+  case (op)
+    CMO_CLEAN: return "CLEAN";
+    CMO_INV:   return "INV";
+    default:   return "CLEAN_INV";
+  endcase
+endfunction
+
+function automatic logic [31:0] cmo_ctrl_value(cmo_op_e op, cmo_by_e by, int part);
+  return {25'h0, 3'(part), 2'(by), 2'(op)};
+endfunction
+
+function automatic logic [31:0] set_way_value(int bank, int set, int way);
+  return {7'h0, 1'(bank), 8'(way), 16'(set)};
+endfunction
+
+task automatic cmo_write_ctrl(cmo_op_e op, cmo_by_e by, int part);
+  apb_write(RegCmoCtrl, cmo_ctrl_value(op, by, part));
+  cmo_written = cycle;
+endtask
+
+task automatic cmo_by_line(cmo_op_e op, line_addr_t line, bit racing, int part = 0);
+  logic [39:0] addr = 40'(line) << LineOffsetBits;
+  line_addr_t lines[$];
+  lines.push_back(line);
+  void'(model.get(line));
+  apb_write(RegCmoAddrLo, addr[31:0]);
+  apb_write(RegCmoAddrHi, {24'h0, addr[39:32]});
+  cmo.start_lines(op, lines, racing);
+  cmo_write_ctrl(op, CMO_BY_ADDR, part);
+endtask
+
+// a quiet step names the line that the test placed in the way, if any
+task automatic cmo_by_way(cmo_op_e op, int bank, int set, int way, line_addr_t lines[$], bit racing,
+                          int part = 0);
+  apb_write(RegCmoAddrLo, set_way_value(bank, set, way));
+  if (racing) cmo.start_set(op, bank, set, 1);
+  else cmo.start_lines(op, lines, 0);
+  cmo_write_ctrl(op, CMO_BY_SET_WAY, part);
+endtask
+
+task automatic cmo_by_all(cmo_op_e op, bit racing, int part = 0);
+  cmo.start_all(op, racing);
+  cmo_write_ctrl(op, CMO_BY_ALL, part);
+endtask
+
+// polls CMO_STATUS until BUSY falls, checks DONE and ERROR and clears them
+task automatic cmo_wait(input int limit, input bit expect_error, input int min_cycles,
+                        output longint took, input bit done_optional = 0);
+  logic [31:0] status;
+  longint start = cmo_written;
+  took   = -1;
+  status = CmoBusy;
+  while (!abort) begin
+    apb_read(RegCmoStatus, status);
+    if (!status[0]) break;
+    if (cycle - start > limit) begin
+      model.fail(
+          $sformatf(
+          "maintenance command still BUSY %0d cycles after CMO_CTRL was written", cycle - start));
+      dump_state();
+      abort = 1;
+    end
+  end
+  if (abort) return;
+  took = cycle - start;
+  if (status != (CmoDone | (expect_error ? CmoError : 32'h0)) &&
+      !(done_optional && status == (expect_error ? CmoError : 32'h0))) begin
+    model.fail($sformatf(
+               "CMO_STATUS reads %08h when BUSY falls, expected DONE%s",
+               status,
+               pick(
+                   expect_error, " and ERROR", " alone"
+               )
+               ));
+  end
+  if (took < min_cycles) begin
+    model.fail($sformatf(
+               "maintenance command done %0d cycles after CMO_CTRL, at one step in eight per bank it needs %0d",
+               took,
+               min_cycles
+               ));
+  end
+  apb_write(RegCmoStatus, CmoDone | CmoError);
+  apb_read(RegCmoStatus, status);
+  expect_true(status == 0, $sformatf(
+              "CMO_STATUS reads %08h after DONE and ERROR were cleared", status));
+endtask
+
+task automatic cmo_run_quiet(cmo_op_e op, cmo_by_e by, line_addr_t line, int bank, int set, int way,
+                             line_addr_t in_way[$]);
+  longint took;
+  case (by)
+    CMO_BY_ADDR: cmo_by_line(op, line, 0);
+    CMO_BY_SET_WAY: cmo_by_way(op, bank, set, way, in_way, 0);
+    default: cmo_by_all(op, 0);
+  endcase
+  cmo_wait(20 * cmo_all_min_cycles + 20000, 0, (by == CMO_BY_ALL) ? cmo_all_min_cycles : 0, took);
+  if (!abort) cmo.finish();
+endtask
+
+// a refused command sets ERROR with error type CMO; the address of the error is not defined
+task automatic expect_cmo_error(string what);
+  logic [31:0] status;
+  apb_read(RegErrStatus, status);
+  expect_true(status[8] && status[2:0] == 3'(ERR_CMO) && status[16+int'(ERR_CMO)], $sformatf(
+              "%s: ERR_STATUS reads %08h, expected the first error to be CMO", what, status));
+  clear_error_status();
+endtask
+
+task automatic expect_part_occ(int part, int lines, string what);
+  logic [31:0] value;
+  apb_read(RegPartOcc + 12'(4 * part), value);
+  expect_true(value == 32'(lines), $sformatf(
+              "%s: PART_OCC[%0d] reads %0d, expected %0d", what, part, value, lines));
+endtask
+
+function automatic int first_core_in(line_addr_t line, l1_state_e state);
+  for (int c = 0; c < Cores; c++) if (l1[c].state_of(line) == state) return c;
+  return -1;
+endfunction
+
+// the directed cases: six lines in six sets, and fillers that share their sets
+line_addr_t case_line[CaseCount];
+int case_bank[CaseCount];
+int case_set[CaseCount];
+int case_way[CaseCount];
+bit case_valid[CaseCount];
+bit case_dirty[CaseCount];
+line_addr_t case_fillers[$];
+
+function automatic void plan_cases(int tag_base);
+  for (int k = 0; k < CaseCount; k++) begin
+    case_bank[k]  = k % Cfg.banks;
+    case_set[k]   = (k / Cfg.banks) % Cfg.sets;
+    case_line[k]  = line_at(case_bank[k], case_set[k], tag_base + k);
+    case_valid[k] = (k != CaseInvalid);
+    case_dirty[k] = (k == CaseDirty || k == CaseShared || k == CaseModified);
+  end
+  case_fillers.delete();
+endfunction
+
+// after reset a set fills from way 0 upwards, so the way of each line is known
+task automatic load_and_evict(int core, line_addr_t line);
+  int t = l1[core].load(line, 0);
+  wait_op(core, t);
+  expect_true(l1[core].drop(line, 2), $sformatf("setup: Evict of line 0x%09h not started", line));
+  wait_line_free(core, line);
+endtask
+
+task automatic setup_cases(int tag_base);
+  int t;
+  int keep = l1[0].keep_shared_pct;
+  plan_cases(tag_base);
+
+  // a filler in way 0 puts the invalid and exclusive cases in way 1
+  case_fillers.push_back(line_at(case_bank[CaseInvalid], case_set[CaseInvalid], tag_base + 100));
+  case_fillers.push_back(line_at(case_bank[CaseExclusive], case_set[CaseExclusive], tag_base + 104
+                         ));
+  foreach (case_fillers[i]) load_and_evict(3, case_fillers[i]);
+  case_way[CaseInvalid]   = 1;
+  case_way[CaseExclusive] = 1;
+
+  load_and_evict(0, case_line[CaseClean]);
+  case_way[CaseClean] = 0;
+
+  t = l1[0].store(case_line[CaseDirty], 1, random_word());
+  wait_op(0, t);
+  expect_true(l1[0].drop(case_line[CaseDirty], 3), "setup: WriteBack not started");
+  wait_line_free(0, case_line[CaseDirty]);
+  case_way[CaseDirty] = 0;
+
+  // the owner keeps S, so the L2 holds the dirty data and four cores hold S
+  l1[0].keep_shared_pct = 100;
+  t = l1[0].store(case_line[CaseShared], 2, random_word());
+  wait_op(0, t);
+  for (int c = 1; c < Cores; c++) begin
+    t = l1[c].load(case_line[CaseShared], 2);
+    wait_op(c, t);
+  end
+  l1[0].keep_shared_pct = keep;
+  case_way[CaseShared]  = 0;
+  for (int c = 0; c < Cores; c++) begin
+    expect_true(l1[c].state_of(case_line[CaseShared]) == L1_S, $sformatf(
+                "setup: core %0d does not hold the shared line in S", c));
+  end
+
+  t = l1[1].load(case_line[CaseExclusive], 3);
+  wait_op(1, t);
+  expect_true(l1[1].state_of(case_line[CaseExclusive]) == L1_E,
+              "setup: the exclusive line is not granted E");
+
+  t = l1[2].store(case_line[CaseModified], 4, random_word());
+  wait_op(2, t);
+  case_way[CaseModified] = 0;
+  wait_quiet(5000);
+endtask
+
+function automatic int valid_case_lines();
+  int n = case_fillers.size();
+  for (int k = 0; k < CaseCount; k++) n += case_valid[k];
+  return n;
+endfunction
+
+// state of every case line and filler before a command
+int snap_aw[line_addr_t];
+int snap_ar[line_addr_t];
+l1_state_e snap_state[line_addr_t][Cores];
+
+function automatic void snapshot_line(line_addr_t line);
+  snap_aw[line] = count_lines(mem.aw_seen, line);
+  snap_ar[line] = count_lines(mem.ar_seen, line);
+  for (int c = 0; c < Cores; c++) snap_state[line][c] = l1[c].state_of(line);
+endfunction
+
+function automatic void snapshot_cases();
+  snap_aw.delete();
+  snap_ar.delete();
+  snap_state.delete();
+  for (int k = 0; k < CaseCount; k++) snapshot_line(case_line[k]);
+  foreach (case_fillers[i]) snapshot_line(case_fillers[i]);
+endfunction
+
+task automatic expect_untouched(line_addr_t line, string what);
+  expect_true(count_lines(mem.aw_seen, line) == snap_aw[line] && count_lines(mem.ar_seen, line
+              ) == snap_ar[line], $sformatf(
+              "%s: line 0x%09h, not targeted, was read or written in memory", what, line));
+  for (int c = 0; c < Cores; c++) begin
+    expect_true(l1[c].state_of(line) == snap_state[line][c], $sformatf(
+                "%s: line 0x%09h, not targeted, went from %s to %s in core %0d",
+                what,
+                line,
+                state_name(
+                    snap_state[line][c]
+                ),
+                state_name(
+                    l1[c].state_of(line)
+                ),
+                c
+                ));
+  end
+endtask
+
+task automatic expect_writes(line_addr_t line, int writes, string what);
+  int seen = count_lines(mem.aw_seen, line) - snap_aw[line];
+  expect_true(seen == writes, $sformatf(
+              "%s: line 0x%09h written to memory %0d times, expected %0d", what, line, seen, writes
+              ));
+endtask
+
+// a read of the line from a core without a copy; it misses exactly when the line left the L2
+task automatic read_back(line_addr_t line, bit expect_miss, string what);
+  int core = first_core_in(line, L1_I);
+  int reads = count_lines(mem.ar_seen, line);
+  int t;
+  if (core < 0) begin
+    expect_true(!expect_miss, $sformatf("%s: every core holds line 0x%09h", what, line));
+    return;
+  end
+  t = l1[core].load(line, 5);
+  wait_op(core, t);
+  expect_true((count_lines(mem.ar_seen, line) != reads) == expect_miss, $sformatf(
+              "%s: read of line 0x%09h %s",
+              what,
+              line,
+              pick(
+                  expect_miss,
+                  "hit, but the line should have left the L2",
+                  "missed, but the line should have stayed in the L2"
+              )
+              ));
+endtask
+
+// one op with one selector on each of the six cases, or on all of them at once
+task automatic run_cases(cmo_op_e op, cmo_by_e by, int tag_base);
+  int occupancy;
+  string what;
+  setup_cases(tag_base);
+  occupancy = valid_case_lines();
+  expect_part_occ(0, occupancy, "before the commands");
+
+  if (by == CMO_BY_ALL) begin
+    snapshot_cases();
+    what = $sformatf("%s ALL", op_name(op));
+    cmo_run_quiet(op, by, '0, 0, 0, 0, no_lines);
+    if (abort) return;
+    for (int k = 0; k < CaseCount; k++) begin
+      expect_writes(case_line[k], (op != CMO_INV && case_dirty[k]) ? 1 : 0, {
+                    what, " on a line ", case_name(k)});
+    end
+    foreach (case_fillers[i]) expect_writes(case_fillers[i], 0, what);
+    expect_part_occ(0, (op == CMO_CLEAN) ? occupancy : 0, what);
+    for (int k = 0; k < CaseCount; k++) begin
+      read_back(case_line[k], op != CMO_CLEAN || !case_valid[k], {what, " on a line ", case_name(k)
+                });
+    end
+    foreach (case_fillers[i]) read_back(case_fillers[i], op != CMO_CLEAN, what);
+
+    // a second CLEAN finds every line clean
+    if (op == CMO_CLEAN) begin
+      snapshot_cases();
+      cmo_run_quiet(op, by, '0, 0, 0, 0, no_lines);
+      for (int k = 0; k < CaseCount; k++) expect_writes(case_line[k], 0, "second CLEAN ALL");
+    end
+    return;
+  end
+
+  for (int k = 0; k < CaseCount && !abort; k++) begin
+    line_addr_t target = case_line[k];
+    line_addr_t in_way[$];
+    what = $sformatf(
+        "%s by %s on a line %s",
+        op_name(
+            op
+        ),
+        pick(
+            by == CMO_BY_ADDR, "ADDR", "SET_WAY"
+        ),
+        case_name(
+            k
+        )
+    );
+    if (case_valid[k]) in_way.push_back(target);
+    snapshot_cases();
+    cmo_run_quiet(op, by, target, case_bank[k], case_set[k], case_way[k], in_way);
+    if (abort) return;
+    expect_writes(target, (op != CMO_INV && case_dirty[k]) ? 1 : 0, what);
+    for (int j = 0; j < CaseCount; j++) if (j != k) expect_untouched(case_line[j], what);
+    foreach (case_fillers[i]) expect_untouched(case_fillers[i], what);
+    if (op != CMO_CLEAN && case_valid[k]) occupancy--;
+    expect_part_occ(0, occupancy, what);
+
+    // the line stays clean in the L2 after CLEAN, so a second CLEAN writes nothing
+    read_back(target, op != CMO_CLEAN || !case_valid[k], what);
+    if (op != CMO_CLEAN || !case_valid[k]) occupancy++;
+    if (op == CMO_CLEAN && case_dirty[k]) begin
+      snapshot_cases();
+      cmo_run_quiet(op, by, target, case_bank[k], case_set[k], case_way[k], in_way);
+      expect_writes(target, 0, {"second ", what});
+    end
+    wait_quiet(5000);
+  end
+endtask
+
+// every op with every selector; a reset between selectors empties the cache again
+task automatic test_cmo_cases();
+  cmo_op_e op = cmo_op_e'(arg_int("cmo_op", 0));
+  int first = arg_int("cmo_by_first", 0);
+  int last = arg_int("cmo_by_last", 2);
+  for (int by = first; by <= last && !abort; by++) begin
+    if (by != first) begin
+      wait_quiet(5000);
+      apply_reset(8);
+      reset_register_shadow();
+    end
+    run_cases(op, cmo_by_e'(by), 4000 + 200 * by);
+  end
+  report_case({"every_selector_on_every_line_state_", op_name(op)}, abort ? 0 : 1, 1);
+endtask
+
+// commands refused while BUSY or out of range, and a write-back error during a command
+task automatic test_cmo_errors();
+  line_addr_t owned = line_at(0, 0, 4600);
+  logic [31:0] status;
+  longint took;
+  int t;
+  int busy_seen = 0;
+
+  // an M line in set 0 way 0 of bank 0, which a truncated set or way would reach
+  t = l1[0].store(owned, 0, random_word());
+  wait_op(0, t);
+  wait_quiet(2000);
+
+  // a command while BUSY is ignored, so core 0 is never sent SnpInv for the line; the
+  // address is written before the first command, since writes to it while BUSY are not defined
+  begin
+    logic [39:0] addr = 40'(owned) << LineOffsetBits;
+    apb_write(RegCmoAddrLo, addr[31:0]);
+    apb_write(RegCmoAddrHi, {24'h0, addr[39:32]});
+  end
+  cmo_by_all(CMO_CLEAN, 0);
+  apb_read(RegCmoStatus, status);
+  if (status[0]) busy_seen++;
+  apb_write(RegCmoCtrl, cmo_ctrl_value(CMO_INV, CMO_BY_ADDR, 0));
+  apb_read(RegCmoStatus, status);
+  if (status[0]) busy_seen++;
+  cmo_wait(20 * cmo_all_min_cycles + 20000, 1, cmo_all_min_cycles, took);
+  if (abort) return;
+  cmo.finish();
+  expect_cmo_error("command written while BUSY");
+  read_back(owned, 0, "command written while BUSY");
+  report_case("command_written_while_busy", (busy_seen == 2) ? 1 : 0, 1);
+
+  // set and way out of range, and truncated values that would alias set 0 and way 0
+  t = l1[0].store(owned, 1, random_word());
+  wait_op(0, t);
+  wait_quiet(2000);
+  for (int k = 0; k < 4 && !abort; k++) begin
+    int set = (k == 0) ? Cfg.sets : (k == 1) ? 16'hffff : 0;
+    int way = (k == 2) ? Cfg.ways : (k == 3) ? 8'hff : 0;
+    line_addr_t none[$];
+    snapshot_line(owned);
+    cmo_by_way(CMO_INV, 0, set, way, none, 0);
+    cmo_wait(20000, 1, 0, took, 1);
+    if (abort) return;
+    cmo.finish();
+    expect_cmo_error($sformatf("INV by SET_WAY with set %0d way %0d", set, way));
+    expect_untouched(owned, $sformatf("INV by SET_WAY with set %0d way %0d", set, way));
+  end
+  expect_true(l1[0].state_of(owned) == L1_M, "out-of-range commands: core 0 lost its M copy");
+
+  // write-back errors during CLEAN by address and during CLEAN_INV ALL
+  for (int k = 0; k < 2 && !abort; k++) begin
+    logic [31:0] error_status;
+    line_addr_t dirty = line_at(Cfg.banks - 1, 1 + k, 4601 + k);
+    t = l1[1].store(dirty, k, random_word());
+    wait_op(1, t);
+    wait_quiet(2000);
+    snapshot_line(dirty);
+    mem.force_wr_resp[dirty] = (k == 0) ? 2'b10 : 2'b11;
+    if (k == 0) begin
+      cmo_by_line(CMO_CLEAN, dirty, 0);
+      cmo_wait(20000, 1, 0, took);
+    end else begin
+      cmo_by_all(CMO_CLEAN_INV, 0);
+      cmo_wait(20 * cmo_all_min_cycles + 20000, 1, cmo_all_min_cycles, took);
+    end
+    if (abort) return;
+    expect_writes(dirty, 1, "write-back error");
+    cmo.finish();
+
+    // the write-back and the command both report, and either may be the first error
+    apb_read(RegErrStatus, error_status);
+    expect_true(
+        error_status[8] && error_status[16+int'(ERR_WB_RESP)] &&
+                error_status[16+int'(ERR_CMO)] &&
+                (error_status[2:0] == 3'(ERR_WB_RESP) || error_status[2:0] == 3'(ERR_CMO)),
+        $sformatf(
+        "write-back error during %s: ERR_STATUS reads %08h",
+        pick(
+            k == 0, "CLEAN", "CLEAN_INV ALL"
+        ),
+        error_status
+        ));
+    clear_error_status();
+
+    // still valid in the L2 with good data, then invalidated, then filled poisoned
+    if (k == 0) begin
+      read_back(dirty, 0, "after a failed CLEAN write-back");
+      cmo_run_quiet(CMO_CLEAN_INV, CMO_BY_ADDR, dirty, 0, 0, 0, no_lines);
+      t = l1[2].load(dirty, 0);
+      wait_op(2, t);
+      expect_load(2, t, '0, 1, "fill of a line whose CLEAN write-back failed");
+    end else begin
+      t = l1[2].load(dirty, 0);
+      wait_op(2, t);
+      expect_load(2, t, '0, 1, "fill of a line whose CLEAN_INV write-back failed");
+    end
+  end
+  apb_write(RegFailedWrClear, 32'h1);
+  model.clear_failed_tables();
+  report_case("write_back_error_during_maintenance", int'(model.get_stat("write_errors")), 2);
+endtask
+
+// a command written during the invalidation walk starts when the walk ends, and the cores
+// start their traffic in the first cycle after the reset
+task automatic test_cmo_walk();
+  longint released;
+  longint took;
+  logic [31:0] status;
+  int written_in_walk = 0;
+  build_footprint(arg_int("fp_sets", 4), arg_int("fp_tags", Cfg.ways), 4700);
+  for (int r = 0; r < arg_int("resets", 2) && !abort; r++) begin
+    for (int c = 0; c < Cores; c++) begin
+      l1[c].op_pct   = arg_int("op", 30);
+      l1[c].drop_pml = arg_int("drop", 20);
+    end
+    wait_cycles($urandom_range(2000, 500));
+    @(negedge clk);
+    #0.4;
+    rst_n = 1'b0;
+    repeat ($urandom_range(12, 3)) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    released = cycle;
+    cmo_by_all(cmo_op_e'(r % 3), 1);
+    if (cmo_written <= released + Cfg.sets) written_in_walk++;
+    apb_read(RegCmoStatus, status);
+    expect_true(status[0], $sformatf(
+                "CMO_STATUS reads %08h right after a command in the walk", status));
+    cmo_wait(40 * cmo_all_min_cycles + 40000, 0, 0, took);
+    if (abort) return;
+    expect_true(cycle - released >= Cfg.sets + cmo_all_min_cycles - 2, $sformatf(
+                "command written in the walk done %0d cycles after reset, before the walk and the steps could end",
+                cycle - released
+                ));
+    stop_traffic();
+    wait_quiet(20000);
+    cmo.finish();
+  end
+  report_case("command_written_during_walk", written_in_walk, arg_int("resets", 2));
+endtask
+
+// reset in the middle of a command, an access in the first cycle after it, then a new command
+task automatic test_cmo_reset();
+  int hits = 0;
+  longint took;
+  build_footprint(arg_int("fp_sets", 4), arg_int("fp_tags", Cfg.ways), 4800);
+  for (int r = 0; r < arg_int("resets", 3) && !abort; r++) begin
+    logic [31:0] status;
+    int tickets[Cores];
+    for (int c = 0; c < Cores; c++) begin
+      l1[c].op_pct = arg_int("op", 30);
+      l1[c].drop_pml = arg_int("drop", 20);
+      l1[c].store_pct = 60;
+    end
+    wait_cycles($urandom_range(2000, 800));
+    cmo_by_all(cmo_op_e'(r % 3), 1);
+    wait_cycles($urandom_range(cmo_all_min_cycles / 2, 10));
+    apb_read(RegCmoStatus, status);
+    if (status[0]) hits++;
+    @(negedge clk);
+    #0.4;
+    rst_n = 1'b0;
+    repeat ($urandom_range(12, 3)) @(posedge clk);
+    rst_n <= 1'b1;
+    stop_traffic();
+    fork
+      begin
+        apb_read(RegCmoStatus, status);
+        expect_true(status == 0, $sformatf(
+                    "CMO_STATUS reads %08h in the first cycle after reset", status));
+      end
+      begin
+        @(posedge clk);
+        for (int c = 0; c < Cores; c++) tickets[c] = l1[c].load(l1[c].footprint[c], c);
+      end
+    join
+    for (int c = 0; c < Cores; c++) wait_op(c, tickets[c]);
+
+    // nothing of the cut command resumes; its snoops would find no open command in the model
+    wait_cycles(cmo_all_min_cycles + 200);
+    apb_read(RegCmoStatus, status);
+    expect_true(status == 0, $sformatf(
+                "CMO_STATUS reads %08h after a reset that cut a command", status));
+    for (int c = 0; c < Cores; c++) begin
+      l1[c].op_pct   = arg_int("op", 30);
+      l1[c].drop_pml = arg_int("drop", 20);
+    end
+    wait_cycles(1000);
+    cmo_by_all(CMO_CLEAN_INV, 1);
+    cmo_wait(40 * cmo_all_min_cycles + 40000, 0, cmo_all_min_cycles, took);
+    if (abort) return;
+    stop_traffic();
+    wait_quiet(20000);
+    cmo.finish();
+  end
+  report_case("reset_during_maintenance", hits, arg_int("resets", 3));
+endtask
+
+// steps meet core stores, WriteBacks and CleanUniques on the same few lines
+task automatic test_cmo_race();
+  int rounds = arg_int("rounds", 24);
+  int all_pct = arg_int("all_pct", 20);
+  int ops_mask = arg_int("ops", 7);
+  longint took;
+  build_footprint(arg_int("fp_sets", 2), arg_int("fp_tags", Cfg.ways + 2), 4900);
+  for (int r = 0; r < rounds && !abort; r++) begin
+    cmo_op_e op;
+    int kind = $urandom_range(99, 0);
+    line_addr_t line = l1[0].footprint[$urandom_range(l1[0].footprint.size()-1, 0)];
+    do op = cmo_op_e'($urandom_range(2, 0)); while (!ops_mask[int'(op)]);
+    for (int c = 0; c < Cores; c++) begin
+      l1[c].op_pct = arg_int("op", 40);
+      l1[c].store_pct = arg_int("store", 60);
+      l1[c].drop_pml = arg_int("drop", 40);
+      l1[c].unique_pct = arg_int("unique", 10);
+    end
+    wait_cycles($urandom_range(400, 50));
+    if (kind < all_pct) begin
+      cmo_by_all(op, 1);
+    end else if (kind < all_pct + (100 - all_pct) / 2) begin
+      cmo_by_line(op, line, 1);
+    end else begin
+      cmo_by_way(op, cmo.bank_of(line), cmo.set_of(line), $urandom_range(Cfg.ways - 1, 0), no_lines,
+                 1);
+    end
+    cmo_wait(40 * cmo_all_min_cycles + 40000, 0, (kind < all_pct) ? cmo_all_min_cycles : 0, took);
+    if (abort) return;
+    wait_cycles($urandom_range(100, 0));
+    stop_traffic();
+    wait_quiet(20000);
+    cmo.finish();
+  end
+  for (int c = 0; c < Cores; c++) begin
+    l1[c].op_pct   = arg_int("op", 40);
+    l1[c].drop_pml = arg_int("drop", 40);
+  end
+  wait_cycles(1000);
+  report_case("maintenance_snoop_met_core_traffic", int'(model.get_stat("maintenance_snoops")),
+              rounds);
+  report_case("clean_unique_lost_to_a_snoop", int'(model.get_stat("cu_lost")), rounds);
+  report_case("maintenance_write_back", int'(model.get_stat("maintenance_writes")), rounds);
+endtask
+
+// CLEAN ALL under full core traffic with tight MSHR quotas and tokens, so that the steps must
+// win credits against the cores
+task automatic test_cmo_quota();
+  int part = arg_int("cmo_part", 5);
+  int commands = arg_int("commands", 3);
+  int min = (Cfg.mshrs >= 8) ? 3 : 1;
+  int max = (Cfg.mshrs >= 8) ? 6 : 2;
+  longint took;
+  logic [31:0] value;
+  reset_register_shadow();
+  for (int c = 0; c < Cores; c++) begin
+    setup_port_part(c, c);
+    setup_part_mshr(c, (c == Cores - 1 && Cfg.mshrs < 8) ? 0 : min, max);
+    setup_part_bw(c, arg_int("tokens", 48), 8);
+  end
+  setup_part_mshr(part, 0, 1);
+  cmo.retry_unmodelled[part] = 1;
+  build_footprint(arg_int("fp_sets", 4), arg_int("fp_tags", 2 * Cfg.ways), 5000);
+  for (int k = 0; k < commands && !abort; k++) begin
+    for (int c = 0; c < Cores; c++) begin
+      l1[c].op_pct = 100;
+      l1[c].max_txns = 8;
+      l1[c].max_ops = 8;
+      l1[c].store_pct = 50;
+      l1[c].unique_pct = 20;
+      l1[c].drop_pml = 40;
+    end
+    wait_cycles(2000);
+    cmo_by_all((k % 2 == 0) ? CMO_CLEAN : CMO_CLEAN_INV, 1, part);
+    cmo_wait(arg_int("cmo_limit", 40 * cmo_all_min_cycles + 100000), 0, cmo_all_min_cycles, took);
+    if (abort) return;
+    $display("STAT cmo_command_%0d_cycles %0d", k, took);
+    stop_traffic();
+    wait_quiet(30000);
+    cmo.finish();
+  end
+  apb_read(RegPartRetry + 12'(4 * part), value);
+  $display("STAT cmo_part_retry %0d", value);
+  report_case("core_retries_beside_maintenance", int'(model.get_stat("retries")), commands);
+endtask
+
+// the steps take at most one pipe slot in eight per bank: an ALL command on an empty cache
+// needs eight cycles per way and set, and core traffic to one bank keeps at least seven
+// slots in eight
+task automatic test_cmo_rate();
+  longint took;
+  real per_step;
+  cmo_by_all(CMO_CLEAN, 0);
+  cmo_wait(40 * cmo_all_min_cycles + 20000, 0, cmo_all_min_cycles, took);
+  if (abort) return;
+  cmo.finish();
+  per_step = real'(took - 1) / real'(cmo_steps_per_bank - 1);
+  metric("cmo_cycles_per_step_empty", per_step, 8.0, 0);
+  if (arg_int("throughput", 0) != 0) cmo_rate_under_hits();
+endtask
+
+int bank_requests;
+
+task automatic count_requests(int window);
+  bank_requests = 0;
+  repeat (window) begin
+    @(posedge clk);
+    for (int c = 0; c < Cores; c++) bank_requests += core_req_rd_credit[c] + core_req_wr_credit[c];
+  end
+endtask
+
+task automatic cmo_rate_under_hits();
+  int window = arg_int("window", 8000);
+  int sets = (Cfg.sets < 128) ? Cfg.sets : 128;
+  int solo;
+  int shared;
+  int reads;
+  longint took;
+  real loss;
+
+  // private lines in bank 0, evicted after each load, so that the steps find no owner
+  for (int c = 0; c < Cores; c++) begin
+    l1[c].footprint.delete();
+    for (int s = 0; s < sets; s++) l1[c].footprint.push_back(line_at(0, s, 5100 + c));
+    l1[c].drop_after_load = 1;
+    l1[c].drop_after_load_kind = 2;
+    l1[c].store_pct = 0;
+    l1[c].unique_pct = 0;
+    l1[c].drop_pml = 0;
+    l1[c].max_txns = 16;
+    l1[c].max_ops = 16;
+  end
+  for (int c = 0; c < Cores; c++) begin
+    foreach (l1[c].footprint[i]) void'(l1[c].load(l1[c].footprint[i], 0));
+  end
+  wait_quiet(40000);
+  reads = mem.ar_seen.size();
+  for (int c = 0; c < Cores; c++) l1[c].op_pct = 100;
+  wait_cycles(500);
+  count_requests(window);
+  solo = bank_requests;
+  cmo_by_all(CMO_CLEAN, 1);
+  wait_cycles(200);
+  count_requests(window);
+  shared = bank_requests;
+  expect_true(cycle - cmo_written < cmo_all_min_cycles,
+              "the measurement window outlasts the maintenance command");
+  cmo_wait(40 * cmo_all_min_cycles + 40000, 0, cmo_all_min_cycles, took);
+  stop_traffic();
+  wait_quiet(40000);
+  if (!abort) cmo.finish();
+  expect_true(mem.ar_seen.size() == reads, "rate: hits went to memory");
+  $display("STAT bank0_requests_per_cycle solo %0.3f with_cmo %0.3f", real'(solo) / window,
+           real'(shared) / window);
+  loss = real'(solo - shared) / real'(window);
+  metric("cmo_bank_slots_lost_per_cycle", loss, 0.125, 1);
+endtask
+
+task automatic run_cmo_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "cmo_cases": test_cmo_cases();
+    "cmo_errors": test_cmo_errors();
+    "cmo_walk": test_cmo_walk();
+    "cmo_reset": test_cmo_reset();
+    "cmo_race": test_cmo_race();
+    "cmo_quota": test_cmo_quota();
+    "cmo_rate": test_cmo_rate();
+    default: found = 0;
+  endcase
+endtask
