@@ -68,7 +68,8 @@ Interface Specification and the Saverne-L2 Architecture Reference. Tests are nam
      - Deadlock
      - WriteBack and Evict are never answered RETRY. The maintenance sequencer is a requester in
        the credit scheme.
-     - Not built (maintenance operations)
+     - ``cmo_quota_small`` and ``cmo_quota_full`` for the maintenance steps, and
+       ``wait_pool_small`` for the WriteBack
    * - R7
      - A WriteBack of victim X is answered as stale while SnpInv X is still on its way to the
        same core. The L1 frees its buffer on the completion, answers the snoop with I and no
