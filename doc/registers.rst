@@ -84,8 +84,8 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - CMO_ADDR_LO
      - RW
      - 0
-     - For ADDR, bits 31:6 of the line's byte address. For SET_WAY, [15:0] set, [23:16] way,
-       [24] bank.
+     - For ADDR, [31:6] bits 31:6 of the line's byte address, in place, with bits 5:0
+       ignored. For SET_WAY, [15:0] set, [23:16] way, [24] bank.
    * - 0x038
      - CMO_ADDR_HI
      - RW
