@@ -100,8 +100,15 @@ class svl2_tb_cmo;
     if (snp.id.victim || !targeted(snp.line)) return 0;
     expected = (op == CMO_CLEAN) ? (snp.op == SNP_SHARED) : (snp.op == SNP_INV);
     if (expected) begin
+      svl2_tb_line rec = model.get(snp.line);
       snoops++;
       model.count("maintenance_snoops");
+      if (rec.presence[core] == PRES_LEAVING) model.count("maintenance_snoop_met_write");
+      for (int c = 0; c < model.cores; c++) begin
+        if (rec.pending_sent[c] && rec.pending_op[c] == REQ_CLEAN_UNIQUE) begin
+          model.count("maintenance_snoop_met_clean_unique");
+        end
+      end
     end
     return expected;
   endfunction

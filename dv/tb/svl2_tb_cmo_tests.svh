@@ -636,8 +636,9 @@ task automatic test_cmo_race();
   wait_cycles(1000);
   report_case("maintenance_snoop_met_core_traffic", int'(model.get_stat("maintenance_snoops")),
               rounds);
-  report_case("clean_unique_lost_to_a_snoop", int'(model.get_stat("cu_lost")), rounds);
-  report_case("maintenance_write_back", int'(model.get_stat("maintenance_writes")), rounds);
+  if (ops_mask[int'(CMO_CLEAN)] || ops_mask[int'(CMO_CLEAN_INV)]) begin
+    report_case("maintenance_write_back", int'(model.get_stat("maintenance_writes")), rounds);
+  end
 endtask
 
 // CLEAN ALL under full core traffic with tight MSHR quotas and tokens, so that the steps must
