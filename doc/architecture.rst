@@ -432,9 +432,9 @@ cycle, so accesses never conflict. The command is a read, a write, or a write th
 forwards its data to the response.
 
 Write data is encoded in S4, one (72,64) Hsiao SECDED code per 64-bit word, with the columns in
-``svl2_pkg::SecdedColumns``. A poisoned word is stored with its check bits inverted
-(``PoisonSyndrome``, 8'hff). A read passes D1 (RAM read) and D2 (syndrome decode and correction). A
-zero syndrome is clean and 8'hff is poison. A syndrome that matches a data column or a single check
+``svl2_pkg::SecdedColumns``. A poisoned word is stored with check bits 0 to 6 inverted
+(``PoisonSyndrome``, 8'h7f). A read passes D1 (RAM read) and D2 (syndrome decode and correction). A
+zero syndrome is clean and 8'h7f is poison. A syndrome that matches a data column or a single check
 bit is corrected. Any other syndrome is an uncorrectable error, which poisons the word and raises an
 error event with the line address that S4 supplied. Responses without data pass through D1 and D2
 too, so a bank's responses to one core stay in S4 order. They are then written into the core's

@@ -8,7 +8,8 @@ mid-operation, and they recomputed its budgets. Each row below is a case that fa
 as it stood, with its severity, the fix now in the architecture or the reason for none, and the
 test or run that covers it. Rows R1 to R15 come from the first review. Rows S1 to S6 come from a
 second review of the plan with those fixes in, and their fixes are part of the Saverne-L2
-Interface Specification and the Saverne-L2 Architecture Reference. Tests are named as in
+Interface Specification and the Saverne-L2 Architecture Reference. Rows T1 and on come from
+reviews of later changes to the microarchitecture. Tests are named as in
 ``dv/tests/cases/tests.txt`` and other runs by their make target.
 
 .. list-table:: Findings
@@ -200,3 +201,13 @@ Interface Specification and the Saverne-L2 Architecture Reference. Tests are nam
      - A PART_MSHR write is refused with PSLVERR when the minimums would add up to more than the
        MSHRs per bank minus one, so one MSHR always stays unreserved.
      - ``mshr_limits_small``, ``quota_small``, ``quota_full`` and ``make unit-credit``
+   * - T1
+     - A poisoned word is stored with its check bits inverted (syndrome 8'hff), which is the sum
+       of a weight-3 and a weight-5 column. A single-bit error in the stored word then gives the
+       syndrome of a column or a check bit in 16 of the 72 positions and is corrected into a
+       clean word without poison.
+     - Data corruption
+     - Poison inverts check bits 0 to 6 (syndrome 8'h7f), an odd-weight pattern that is neither
+       a column nor a check bit. Poison with any single-bit error has an even nonzero syndrome
+       and reads as an uncorrectable error, and no double-bit error reads as poison.
+     - ``make unit-data`` (every position of a clean and a poisoned word) and ``poison_small``

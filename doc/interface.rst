@@ -1533,12 +1533,12 @@ code cannot correct, poisons the word in the data returned, sets the error type 
 not repaired, so every read of the word reports it again. The tags and the directory carry no code.
 
 Poison marks a 64-bit word whose value is lost. It travels with the data on RSP, WriteBack,
-SNPRSP, the io slave and within the block. A poisoned word is stored with its check bits
-inverted, which makes its syndrome all ones. It stays poisoned until the whole word is written
-with data that is not poisoned, and a byte write into it leaves it poisoned. A double-bit error
-whose syndrome happens to be all ones reads as poison without an error report. A single-bit
-error in a stored poisoned word can be taken as a correctable error and return a wrong value
-without poison. This is a known limitation of the encoding.
+SNPRSP, the io slave and within the block. A poisoned word is stored with check bits 0 to 6 of
+its code inverted, so its syndrome is 8'h7f. It stays poisoned until the whole word is written
+with data that is not poisoned, and a byte write into it leaves it poisoned. The pattern has odd
+weight and is neither a data column nor a single check bit. A single-bit error in a poisoned word
+therefore gives an even, nonzero syndrome and reads as an uncorrectable error, so the word is
+returned poisoned and ECC_UNCORR is reported. No double-bit error reads as poison.
 
 Memory errors
 ~~~~~~~~~~~~~

@@ -477,8 +477,9 @@ package svl2_pkg;
     ERR_CMO = 3'd7
   } err_type_e;
 
-  // a poisoned 64-bit word is stored with its check bits inverted, syndrome 8'hff
-  localparam logic [7:0] PoisonSyndrome = 8'hff;
+  // Poison is stored as check bits 0 to 6 inverted. The pattern has odd weight and is neither a
+  // column nor a check bit, so poison with one more flipped bit has an even nonzero syndrome.
+  localparam logic [7:0] PoisonSyndrome = 8'h7f;
 
   // (72,64) hsiao code: data bit i is covered by the check bits set in SecdedColumns[i]. Columns
   // 0-55 are every weight-3 byte in increasing order, 56-63 the rotations of 8'h1f, so each check

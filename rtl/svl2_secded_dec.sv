@@ -33,10 +33,8 @@ module svl2_secded_dec
   assign data_hit = |data_flip;
   assign check_hit = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
 
-  // A syndrome of odd weight that matches no column is a multi-bit error. Because 8'hff is the
-  // sum of a weight-3 and a weight-5 column, 8 of the 2556 double-bit errors read as poisoned
-  // without an error event. A single-bit error on a poisoned word is miscorrected into a clean
-  // word in 16 of its 72 positions, and the other 56 are uncorrectable.
+  // Any syndrome that is neither zero, the poison pattern, a column nor a check bit is
+  // uncorrectable. That covers every double-bit error and every single-bit error on poison.
   assign poisoned_o = (syndrome == PoisonSyndrome);
   assign corrected_o = data_hit || check_hit;
   assign uncorrectable_o = (syndrome != '0) && !poisoned_o && !corrected_o;

@@ -15,7 +15,7 @@ module svl2_secded_enc
     end
   end
 
-  // a poisoned word keeps its data and carries the inverted check bits
+  // poisoned word keeps its data
   assign check_o = parity ^ (PoisonSyndrome & {SecdedCheckBits{poison_i}});
 
 endmodule

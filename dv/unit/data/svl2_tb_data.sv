@@ -720,8 +720,7 @@ module svl2_tb_data;
     check_count("poison round trip uncorrectable", count_uncorrectable_reads - base_uncorrectable,
                 0);
 
-    // a single-bit error on a poisoned word: what the code does is documented, the dut must
-    // match the reference in every position
+    // a single-bit error on a poisoned word, every position: detected and still poisoned
     miscorrected = 0;
     detected = 0;
     for (int p = 0; p < CodeBitsPerWord; p++) begin
@@ -740,8 +739,8 @@ module svl2_tb_data;
     drain();
     $display("single-bit error on a poisoned word: %0d positions detected, %0d miscorrected",
              detected, miscorrected);
-    check_count("poisoned word positions detected", detected, 56);
-    check_count("poisoned word positions miscorrected", miscorrected, 16);
+    check_count("poisoned word positions detected", detected, CodeBitsPerWord);
+    check_count("poisoned word positions miscorrected", miscorrected, 0);
 
     // header-only and data responses to one core keep their order
     pop_percent = 30;

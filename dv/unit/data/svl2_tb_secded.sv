@@ -159,34 +159,33 @@ module svl2_tb_secded;
     end
     $display("double-bit errors per word: %0d uncorrectable, %0d read as poisoned",
              dbe_detected / 8, dbe_poison_alias / 8);
-    if (dbe_detected / 8 != 2548 || dbe_poison_alias / 8 != 8) begin
-      fail("double-bit error outcome counts differ from the code's documented 2548 and 8");
+    if (dbe_detected / 8 != 2556 || dbe_poison_alias != 0) begin
+      fail("a double-bit error was not reported as uncorrectable");
     end
 
-    // a single-bit error on a poisoned word: the outcome is compared with the reference and the
-    // miscorrections, which lose the poison, are counted for the documentation
+    // a single-bit error on a poisoned word, every position: never clean, corrected or poison
     poisoned_single_uncorrectable = 0;
     poisoned_single_miscorrected  = 0;
-    for (int w = 0; w < 8; w++) begin
+    for (int w = 0; w < words.size(); w++) begin
       for (int position = 0; position < CodeBitsPerWord; position++) begin
         logic [71:0] codeword;
         codeword = model_codeword(words[w], 1'b1);
         codeword[position] = ~codeword[position];
         check_decode(codeword, status);
-        if (status == CODE_CORRECTED) begin
-          poisoned_single_miscorrected++;
-        end else if (status == CODE_UNCORRECTABLE) begin
+        if (status == CODE_UNCORRECTABLE) begin
           poisoned_single_uncorrectable++;
         end else begin
-          fail($sformatf("poisoned word with error at %0d gave status %0d", position, status));
+          poisoned_single_miscorrected++;
+          fail($sformatf("poisoned word %h with error at %0d gave status %0d", words[w], position,
+                         status));
         end
       end
     end
-    $display(
-        "single-bit error on a poisoned word: %0d of 72 positions uncorrectable, %0d miscorrected",
-        poisoned_single_uncorrectable / 8, poisoned_single_miscorrected / 8);
-    if (poisoned_single_uncorrectable / 8 != 56 || poisoned_single_miscorrected / 8 != 16) begin
-      fail("poisoned single-bit outcome counts differ from the documented 56 and 16");
+    $display("single-bit error on a poisoned word: %0d of %0d cases uncorrectable",
+             poisoned_single_uncorrectable, poisoned_single_uncorrectable +
+             poisoned_single_miscorrected);
+    if (poisoned_single_uncorrectable != words.size() * CodeBitsPerWord) begin
+      fail("a single-bit error on a poisoned word was not reported as uncorrectable");
     end
 
     // random multi-bit patterns, outcome as the reference predicts

@@ -12,6 +12,9 @@ typedef struct {
 
 localparam int CodeBitsPerWord = 72;
 
+// poison inverts check bits 0 to 6 of the word's code, as the data integrity rules state
+localparam logic [7:0] ModelPoisonPattern = 8'h7f;
+
 // built from the definition of the code, not from the rtl table: data columns are the weight-3
 // bytes in increasing order, then the rotations of 8'h1f; check bit r is column 8'h01 << r
 function automatic logic [7:0] model_column(int position);
@@ -47,7 +50,7 @@ function automatic logic [7:0] model_encode(logic [63:0] data, logic poison);
       check ^= model_column(position);
     end
   end
-  return poison ? ~check : check;
+  return poison ? check ^ ModelPoisonPattern : check;
 endfunction
 
 // the codeword of one word as the position order used by model_column
@@ -67,7 +70,7 @@ function automatic code_result_t model_decode(logic [71:0] codeword);
   result.data = codeword[63:0];
   if (syndrome == 8'h00) begin
     result.status = CODE_CLEAN;
-  end else if (syndrome == 8'hff) begin
+  end else if (syndrome == ModelPoisonPattern) begin
     result.status = CODE_POISONED;
   end else begin
     result.status = CODE_UNCORRECTABLE;
