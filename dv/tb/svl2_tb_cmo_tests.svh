@@ -85,43 +85,36 @@ endtask
 task automatic cmo_wait(input int limit, input bit expect_error, input int min_cycles,
                         output longint took, input bit done_optional = 0);
   logic [31:0] status;
+  logic [31:0] error_bit;
   longint start = cmo_written;
-  took   = -1;
+  string message;
+  took = -1;
   status = CmoBusy;
+  error_bit = expect_error ? CmoError : 32'h0;
   while (!abort) begin
     apb_read(RegCmoStatus, status);
     if (!status[0]) break;
     if (cycle - start > limit) begin
-      model.fail(
-          $sformatf(
-          "maintenance command still BUSY %0d cycles after CMO_CTRL was written", cycle - start));
+      message = $sformatf("still BUSY %0d cycles after CMO_CTRL was written", cycle - start);
+      model.fail({"maintenance command ", message});
       dump_state();
       abort = 1;
     end
   end
   if (abort) return;
   took = cycle - start;
-  if (status != (CmoDone | (expect_error ? CmoError : 32'h0)) &&
-      !(done_optional && status == (expect_error ? CmoError : 32'h0))) begin
-    model.fail($sformatf(
-               "CMO_STATUS reads %08h when BUSY falls, expected DONE%s",
-               status,
-               pick(
-                   expect_error, " and ERROR", " alone"
-               )
-               ));
+  if (status != (CmoDone | error_bit) && !(done_optional && status == error_bit)) begin
+    message = pick(expect_error, "DONE and ERROR", "DONE alone");
+    model.fail($sformatf("CMO_STATUS reads %08h when BUSY falls, expected %s", status, message));
   end
   if (took < min_cycles) begin
-    model.fail($sformatf(
-               "maintenance command done %0d cycles after CMO_CTRL, at one step in eight per bank it needs %0d",
-               took,
-               min_cycles
-               ));
+    message = $sformatf("done %0d cycles after CMO_CTRL, below %0d", took, min_cycles);
+    model.fail({"maintenance command at one step in eight per bank ", message});
   end
   apb_write(RegCmoStatus, CmoDone | CmoError);
   apb_read(RegCmoStatus, status);
-  expect_true(status == 0, $sformatf(
-              "CMO_STATUS reads %08h after DONE and ERROR were cleared", status));
+  message = $sformatf("CMO_STATUS reads %08h after DONE and ERROR were cleared", status);
+  expect_true(status == 0, message);
 endtask
 
 task automatic cmo_run_quiet(cmo_op_e op, cmo_by_e by, line_addr_t line, int bank, int set, int way,
@@ -191,9 +184,9 @@ task automatic setup_cases(int tag_base);
   plan_cases(tag_base);
 
   // a filler in way 0 puts the invalid and exclusive cases in way 1
-  case_fillers.push_back(line_at(case_bank[CaseInvalid], case_set[CaseInvalid], tag_base + 100));
-  case_fillers.push_back(line_at(case_bank[CaseExclusive], case_set[CaseExclusive], tag_base + 104
-                         ));
+  for (int k = CaseInvalid; k <= CaseExclusive; k += CaseExclusive - CaseInvalid) begin
+    case_fillers.push_back(line_at(case_bank[k], case_set[k], tag_base + 100 + k));
+  end
   foreach (case_fillers[i]) load_and_evict(3, case_fillers[i]);
   case_way[CaseInvalid]   = 1;
   case_way[CaseExclusive] = 1;
@@ -259,30 +252,24 @@ function automatic void snapshot_cases();
 endfunction
 
 task automatic expect_untouched(line_addr_t line, string what);
-  expect_true(count_lines(mem.aw_seen, line) == snap_aw[line] && count_lines(mem.ar_seen, line
-              ) == snap_ar[line], $sformatf(
-              "%s: line 0x%09h, not targeted, was read or written in memory", what, line));
+  bit quiet = count_lines(mem.aw_seen, line) == snap_aw[line];
+  string where = $sformatf("%s: line 0x%09h, not targeted,", what, line);
+  quiet &= count_lines(mem.ar_seen, line) == snap_ar[line];
+  expect_true(quiet, {where, " was read or written in memory"});
   for (int c = 0; c < Cores; c++) begin
-    expect_true(l1[c].state_of(line) == snap_state[line][c], $sformatf(
-                "%s: line 0x%09h, not targeted, went from %s to %s in core %0d",
-                what,
-                line,
-                state_name(
-                    snap_state[line][c]
-                ),
-                state_name(
-                    l1[c].state_of(line)
-                ),
-                c
-                ));
+    l1_state_e was = snap_state[line][c];
+    l1_state_e now = l1[c].state_of(line);
+    string change = $sformatf(
+        "went from %s to %s in core %0d", state_name(was), state_name(now), c
+    );
+    expect_true(now == was, {where, " ", change});
   end
 endtask
 
 task automatic expect_writes(line_addr_t line, int writes, string what);
   int seen = count_lines(mem.aw_seen, line) - snap_aw[line];
-  expect_true(seen == writes, $sformatf(
-              "%s: line 0x%09h written to memory %0d times, expected %0d", what, line, seen, writes
-              ));
+  string message = $sformatf("line 0x%09h written %0d times, expected %0d", line, seen, writes);
+  expect_true(seen == writes, {what, ": ", message});
 endtask
 
 // a read of the line from a core without a copy; it misses exactly when the line left the L2
@@ -290,22 +277,21 @@ task automatic read_back(line_addr_t line, bit expect_miss, string what);
   int core = first_core_in(line, L1_I);
   int reads = count_lines(mem.ar_seen, line);
   int t;
+  bit missed;
+  string outcome;
   if (core < 0) begin
     expect_true(!expect_miss, $sformatf("%s: every core holds line 0x%09h", what, line));
     return;
   end
   t = l1[core].load(line, 5);
   wait_op(core, t);
-  expect_true((count_lines(mem.ar_seen, line) != reads) == expect_miss, $sformatf(
-              "%s: read of line 0x%09h %s",
-              what,
-              line,
-              pick(
-                  expect_miss,
-                  "hit, but the line should have left the L2",
-                  "missed, but the line should have stayed in the L2"
-              )
-              ));
+  missed = count_lines(mem.ar_seen, line) != reads;
+  outcome = pick(
+      expect_miss,
+      "hit, but the line should have left the L2",
+      "missed, but the line should have stayed in the L2"
+  );
+  expect_true(missed == expect_miss, $sformatf("%s: read of line 0x%09h %s", what, line, outcome));
 endtask
 
 // one op with one selector on each of the six cases, or on all of them at once
@@ -345,18 +331,8 @@ task automatic run_cases(cmo_op_e op, cmo_by_e by, int tag_base);
   for (int k = 0; k < CaseCount && !abort; k++) begin
     line_addr_t target = case_line[k];
     line_addr_t in_way[$];
-    what = $sformatf(
-        "%s by %s on a line %s",
-        op_name(
-            op
-        ),
-        pick(
-            by == CMO_BY_ADDR, "ADDR", "SET_WAY"
-        ),
-        case_name(
-            k
-        )
-    );
+    what = pick(by == CMO_BY_ADDR, "ADDR", "SET_WAY");
+    what = {op_name(op), " by ", what, " on a line ", case_name(k)};
     if (case_valid[k]) in_way.push_back(target);
     snapshot_cases();
     cmo_run_quiet(op, by, target, case_bank[k], case_set[k], case_way[k], in_way);
@@ -449,6 +425,8 @@ task automatic test_cmo_errors();
   // write-back errors during CLEAN by address and during CLEAN_INV ALL
   for (int k = 0; k < 2 && !abort; k++) begin
     logic [31:0] error_status;
+    bit reported;
+    string what;
     line_addr_t dirty = line_at(Cfg.banks - 1, 1 + k, 4601 + k);
     t = l1[1].store(dirty, k, random_word());
     wait_op(1, t);
@@ -468,17 +446,12 @@ task automatic test_cmo_errors();
 
     // the write-back and the command both report, and either may be the first error
     apb_read(RegErrStatus, error_status);
-    expect_true(
-        error_status[8] && error_status[16+int'(ERR_WB_RESP)] &&
-                error_status[16+int'(ERR_CMO)] &&
-                (error_status[2:0] == 3'(ERR_WB_RESP) || error_status[2:0] == 3'(ERR_CMO)),
-        $sformatf(
-        "write-back error during %s: ERR_STATUS reads %08h",
-        pick(
-            k == 0, "CLEAN", "CLEAN_INV ALL"
-        ),
-        error_status
-        ));
+    reported = error_status[8] && error_status[16+int'(ERR_WB_RESP)];
+    reported &= error_status[16+int'(ERR_CMO)];
+    reported &= error_status[2:0] == 3'(ERR_WB_RESP) || error_status[2:0] == 3'(ERR_CMO);
+    what = pick(k == 0, "CLEAN", "CLEAN_INV ALL");
+    expect_true(reported, $sformatf(
+                "write-back error during %s: ERR_STATUS reads %08h", what, error_status));
     clear_error_status();
 
     // still valid in the L2 with good data, then invalidated, then filled poisoned
@@ -506,6 +479,7 @@ task automatic test_cmo_walk();
   longint took;
   logic [31:0] status;
   int written_in_walk = 0;
+  string message;
   build_footprint(arg_int("fp_sets", 4), arg_int("fp_tags", Cfg.ways), 4700);
   for (int r = 0; r < arg_int("resets", 2) && !abort; r++) begin
     for (int c = 0; c < Cores; c++) begin
@@ -527,10 +501,10 @@ task automatic test_cmo_walk();
                 "CMO_STATUS reads %08h right after a command in the walk", status));
     cmo_wait(40 * cmo_all_min_cycles + 40000, 0, 0, took);
     if (abort) return;
-    expect_true(cycle - released >= Cfg.sets + cmo_all_min_cycles - 2, $sformatf(
-                "command written in the walk done %0d cycles after reset, before the walk and the steps could end",
-                cycle - released
-                ));
+    message =
+        $sformatf("done %0d cycles after reset, before the walk and its steps", cycle - released);
+    expect_true(cycle - released >= Cfg.sets + cmo_all_min_cycles - 2, {
+                "command in the walk ", message});
     stop_traffic();
     wait_quiet(20000);
     cmo.finish();
