@@ -51,9 +51,14 @@ function automatic logic [31:0] set_way_value(int bank, int set, int way);
   return {7'h0, 1'(bank), 8'(way), 16'(set)};
 endfunction
 
+// the command is read back, which an ignored command written while BUSY is not
 task automatic cmo_write_ctrl(cmo_op_e op, cmo_by_e by, int part);
+  logic [31:0] value;
   apb_write(RegCmoCtrl, cmo_ctrl_value(op, by, part));
   cmo_written = cycle;
+  apb_read(RegCmoCtrl, value);
+  expect_true(value == cmo_ctrl_value(op, by, part), $sformatf(
+              "CMO_CTRL reads %08h after writing %08h", value, cmo_ctrl_value(op, by, part)));
 endtask
 
 task automatic cmo_by_line(cmo_op_e op, line_addr_t line, bit racing, int part = 0);
@@ -394,13 +399,20 @@ task automatic test_cmo_errors();
   cmo_by_all(CMO_CLEAN, 0);
   apb_read(RegCmoStatus, status);
   if (status[0]) busy_seen++;
+  apb_write(RegIrqEnable, 32'h1);
+  irq_expected_low = 0;
   apb_write(RegCmoCtrl, cmo_ctrl_value(CMO_INV, CMO_BY_ADDR, 0));
   apb_read(RegCmoStatus, status);
   if (status[0]) busy_seen++;
   cmo_wait(20 * cmo_all_min_cycles + 20000, 1, cmo_all_min_cycles, took);
   if (abort) return;
   cmo.finish();
+  expect_true(irq, "command written while BUSY: irq_o low with IRQ_ENABLE set and STICKY CMO set");
   expect_cmo_error("command written while BUSY");
+  wait_cycles(2);
+  expect_true(!irq, "command written while BUSY: irq_o high after the sticky bits were cleared");
+  apb_write(RegIrqEnable, 32'h0);
+  irq_expected_low = 1;
   read_back(owned, 0, "command written while BUSY");
   report_case("command_written_while_busy", (busy_seen == 2) ? 1 : 0, 1);
 
