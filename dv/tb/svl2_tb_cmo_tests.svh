@@ -14,6 +14,8 @@ localparam logic [31:0] CmoDone = 32'h2;
 localparam logic [31:0] CmoError = 32'h4;
 
 longint cmo_written;
+logic [31:0] cmo_addr_lo = '0;
+logic [31:0] cmo_addr_hi = '0;
 line_addr_t no_lines[$];
 int cmo_steps_per_bank = Cfg.sets * Cfg.ways;
 
@@ -51,6 +53,13 @@ function automatic logic [31:0] set_way_value(int bank, int set, int way);
   return {7'h0, 1'(bank), 8'(way), 16'(set)};
 endfunction
 
+task automatic cmo_write_addr(logic [31:0] low, logic [31:0] high);
+  apb_write(RegCmoAddrLo, low);
+  apb_write(RegCmoAddrHi, high);
+  cmo_addr_lo = low;
+  cmo_addr_hi = high;
+endtask
+
 // the command is read back, which an ignored command written while BUSY is not
 task automatic cmo_write_ctrl(cmo_op_e op, cmo_by_e by, int part);
   logic [31:0] value;
@@ -66,8 +75,7 @@ task automatic cmo_by_line(cmo_op_e op, line_addr_t line, bit racing, int part =
   line_addr_t lines[$];
   lines.push_back(line);
   void'(model.get(line));
-  apb_write(RegCmoAddrLo, addr[31:0]);
-  apb_write(RegCmoAddrHi, {24'h0, addr[39:32]});
+  cmo_write_addr(addr[31:0], {24'h0, addr[39:32]});
   cmo.start_lines(op, lines, racing);
   cmo_write_ctrl(op, CMO_BY_ADDR, part);
 endtask
@@ -75,7 +83,7 @@ endtask
 // a quiet step names the line that the test placed in the way, if any
 task automatic cmo_by_way(cmo_op_e op, int bank, int set, int way, line_addr_t lines[$], bit racing,
                           int part = 0);
-  apb_write(RegCmoAddrLo, set_way_value(bank, set, way));
+  cmo_write_addr(set_way_value(bank, set, way), cmo_addr_hi);
   if (racing) cmo.start_set(op, bank, set, 1);
   else cmo.start_lines(op, lines, 0);
   cmo_write_ctrl(op, CMO_BY_SET_WAY, part);
@@ -88,7 +96,7 @@ endtask
 
 // polls CMO_STATUS until BUSY falls, checks DONE and ERROR and clears them
 task automatic cmo_wait(input int limit, input bit expect_error, input int min_cycles,
-                        output longint took, input bit done_optional = 0);
+                        output longint took);
   logic [31:0] status;
   logic [31:0] error_bit;
   longint start = cmo_written;
@@ -108,7 +116,7 @@ task automatic cmo_wait(input int limit, input bit expect_error, input int min_c
   end
   if (abort) return;
   took = cycle - start;
-  if (status != (CmoDone | error_bit) && !(done_optional && status == error_bit)) begin
+  if (status != (CmoDone | error_bit)) begin
     message = pick(expect_error, "DONE and ERROR", "DONE alone");
     model.fail($sformatf("CMO_STATUS reads %08h when BUSY falls, expected %s", status, message));
   end
@@ -134,12 +142,22 @@ task automatic cmo_run_quiet(cmo_op_e op, cmo_by_e by, line_addr_t line, int ban
   if (!abort) cmo.finish();
 endtask
 
-// a refused command sets ERROR with error type CMO; the address of the error is not defined
+// the error address of a maintenance error is the line address in CMO_ADDR_LO and CMO_ADDR_HI
+task automatic expect_error_address(logic [39:0] address, string what);
+  logic [31:0] low;
+  logic [31:0] high;
+  apb_read(RegErrAddrLo, low);
+  apb_read(RegErrAddrHi, high);
+  expect_true({high[7:0], low} == {address[39:6], 6'h0}, $sformatf(
+              "%s: ERR_ADDR reads %02h_%08h, expected %010h", what, high[7:0], low, address));
+endtask
+
 task automatic expect_cmo_error(string what);
   logic [31:0] status;
   apb_read(RegErrStatus, status);
   expect_true(status[8] && status[2:0] == 3'(ERR_CMO) && status[16+int'(ERR_CMO)], $sformatf(
               "%s: ERR_STATUS reads %08h, expected the first error to be CMO", what, status));
+  expect_error_address({cmo_addr_hi[7:0], cmo_addr_lo}, what);
   clear_error_status();
 endtask
 
@@ -383,6 +401,7 @@ task automatic test_cmo_errors();
   longint took;
   int t;
   int busy_seen = 0;
+  logic [31:0] value;
 
   // an M line in set 0 way 0 of bank 0, which a truncated set or way would reach
   t = l1[0].store(owned, 0, random_word());
@@ -393,8 +412,7 @@ task automatic test_cmo_errors();
   // address is written before the first command, since writes to it while BUSY are not defined
   begin
     logic [39:0] addr = 40'(owned) << LineOffsetBits;
-    apb_write(RegCmoAddrLo, addr[31:0]);
-    apb_write(RegCmoAddrHi, {24'h0, addr[39:32]});
+    cmo_write_addr(addr[31:0], {24'h0, addr[39:32]});
   end
   cmo_by_all(CMO_CLEAN, 0);
   apb_read(RegCmoStatus, status);
@@ -404,6 +422,9 @@ task automatic test_cmo_errors();
   apb_write(RegCmoCtrl, cmo_ctrl_value(CMO_INV, CMO_BY_ADDR, 0));
   apb_read(RegCmoStatus, status);
   if (status[0]) busy_seen++;
+  apb_read(RegCmoCtrl, value);
+  expect_true(value == cmo_ctrl_value(CMO_CLEAN, CMO_BY_ALL, 0), $sformatf(
+              "CMO_CTRL reads %08h after a command written while BUSY", value));
   cmo_wait(20 * cmo_all_min_cycles + 20000, 1, cmo_all_min_cycles, took);
   if (abort) return;
   cmo.finish();
@@ -416,6 +437,17 @@ task automatic test_cmo_errors();
   read_back(owned, 0, "command written while BUSY");
   report_case("command_written_while_busy", (busy_seen == 2) ? 1 : 0, 1);
 
+  // OP or BY equal to 3 is refused and changes nothing
+  for (int k = 0; k < 2 && !abort; k++) begin
+    logic [31:0] refused = (k == 0) ? 32'h3 : 32'hc;
+    apb_write(RegCmoCtrl, refused, 1);
+    apb_read(RegCmoCtrl, value);
+    apb_read(RegCmoStatus, status);
+    expect_true(
+        value == cmo_ctrl_value(CMO_CLEAN, CMO_BY_ALL, 0) && status == 0, $sformatf(
+        "refused CMO_CTRL %08h: CMO_CTRL reads %08h, CMO_STATUS %08h", refused, value, status));
+  end
+
   // set and way out of range, and truncated values that would alias set 0 and way 0
   t = l1[0].store(owned, 1, random_word());
   wait_op(0, t);
@@ -425,8 +457,11 @@ task automatic test_cmo_errors();
     int way = (k == 2) ? Cfg.ways : (k == 3) ? 8'hff : 0;
     line_addr_t none[$];
     snapshot_line(owned);
-    cmo_by_way(CMO_INV, 0, set, way, none, 0);
-    cmo_wait(20000, 1, 0, took, 1);
+    cmo_write_addr(set_way_value(0, set, way), cmo_addr_hi);
+    cmo.start_lines(CMO_INV, none, 0);
+    apb_write(RegCmoCtrl, cmo_ctrl_value(CMO_INV, CMO_BY_SET_WAY, 0));
+    cmo_written = cycle;
+    cmo_wait(20000, 1, 0, took);
     if (abort) return;
     cmo.finish();
     expect_cmo_error($sformatf("INV by SET_WAY with set %0d way %0d", set, way));
@@ -464,6 +499,11 @@ task automatic test_cmo_errors();
     what = pick(k == 0, "CLEAN", "CLEAN_INV ALL");
     expect_true(reported, $sformatf(
                 "write-back error during %s: ERR_STATUS reads %08h", what, error_status));
+    if (error_status[2:0] == 3'(ERR_WB_RESP)) begin
+      expect_error_address(40'(dirty) << LineOffsetBits, {"write-back error during ", what});
+    end else begin
+      expect_error_address({cmo_addr_hi[7:0], cmo_addr_lo}, {"write-back error during ", what});
+    end
     clear_error_status();
 
     // still valid in the L2 with good data, then invalidated, then filled poisoned
@@ -664,7 +704,7 @@ task automatic test_cmo_quota();
     cmo.finish();
   end
   apb_read(RegPartRetry + 12'(4 * part), value);
-  $display("STAT cmo_part_retry %0d", value);
+  report_case("maintenance_step_retried", int'(value), commands);
   report_case("core_retries_beside_maintenance", int'(model.get_stat("retries")), commands);
 endtask
 
