@@ -23,7 +23,8 @@ class svl2_tb_cmo;
   int snoops;
   int writes;
 
-  // partitions whose PART_RETRY also counts refused steps, which the links do not show
+  // partitions charged by a command, whose PART_RETRY also counts refused steps that the links
+  // do not show, so the model's count is only a lower bound
   bit retry_unmodelled[NumParts];
 
   function new(svl2_tb_ref ref_model, svl2_tb_memory mem, int num_banks, int num_sets);

@@ -63,6 +63,7 @@ endtask
 // the command is read back, which an ignored command written while BUSY is not
 task automatic cmo_write_ctrl(cmo_op_e op, cmo_by_e by, int part);
   logic [31:0] value;
+  cmo.retry_unmodelled[part] = 1;
   apb_write(RegCmoCtrl, cmo_ctrl_value(op, by, part));
   cmo_written = cycle;
   apb_read(RegCmoCtrl, value);
@@ -683,7 +684,6 @@ task automatic test_cmo_quota();
     setup_part_bw(c, arg_int("tokens", 48), 8);
   end
   setup_part_mshr(part, 0, 1);
-  cmo.retry_unmodelled[part] = 1;
   build_footprint(arg_int("fp_sets", 4), arg_int("fp_tags", 2 * Cfg.ways), 5000);
   for (int k = 0; k < commands && !abort; k++) begin
     for (int c = 0; c < Cores; c++) begin

@@ -2084,7 +2084,8 @@ task automatic end_checks();
                            model.miss_count[p]));
     end
     apb_read(RegPartRetry + 12'(4 * p), value);
-    if (value != 32'(model.retry_count[p]) && !cmo.retry_unmodelled[p]) begin
+    if (cmo.retry_unmodelled[p] ? value < 32'(model.retry_count[p]) :
+                                  value != 32'(model.retry_count[p])) begin
       model.fail($sformatf("PART_RETRY[%0d] reads %0d, the model counts %0d", p, value,
                            model.retry_count[p]));
     end
