@@ -96,22 +96,35 @@ class svl2_tb_cmo;
   endfunction
 
   // hooks called by the reference model
+  // a snoop that no core request needs; INV and CLEAN_INV may also evict with victim snoops
   function bit explains_snoop(int core, svl2_snp_t snp);
     bit expected;
-    if (snp.id.victim || !targeted(snp.line)) return 0;
+    if (!targeted(snp.line)) return 0;
     expected = (op == CMO_CLEAN) ? (snp.op == SNP_SHARED) : (snp.op == SNP_INV);
-    if (expected) begin
-      svl2_tb_line rec = model.get(snp.line);
-      snoops++;
-      model.count("maintenance_snoops");
-      if (rec.presence[core] == PRES_LEAVING) model.count("maintenance_snoop_met_write");
-      for (int c = 0; c < model.cores; c++) begin
-        if (rec.pending_sent[c] && rec.pending_op[c] == REQ_CLEAN_UNIQUE) begin
-          model.count("maintenance_snoop_met_clean_unique");
-        end
+    if (expected) count_snoop(core, snp.line);
+    return expected;
+  endfunction
+
+  // a victim snoop of a line that a quiet CLEAN targets can only come from the step
+  function void on_victim_snoop(int core, svl2_snp_t snp);
+    if (!targeted(snp.line)) return;
+    if (op == CMO_CLEAN && !racing) begin
+      model.fail($sformatf("CLEAN of line 0x%09h invalidates core %0d", snp.line, core));
+    end else if (op != CMO_CLEAN) begin
+      count_snoop(core, snp.line);
+    end
+  endfunction
+
+  function void count_snoop(int core, line_addr_t line);
+    svl2_tb_line rec = model.get(line);
+    snoops++;
+    model.count("maintenance_snoops");
+    if (rec.presence[core] == PRES_LEAVING) model.count("maintenance_snoop_met_write");
+    for (int c = 0; c < model.cores; c++) begin
+      if (rec.pending_sent[c] && rec.pending_op[c] == REQ_CLEAN_UNIQUE) begin
+        model.count("maintenance_snoop_met_clean_unique");
       end
     end
-    return expected;
   endfunction
 
   function void on_store(line_addr_t line, line_data_t old_data, line_data_t new_data);

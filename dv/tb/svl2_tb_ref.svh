@@ -401,19 +401,20 @@ class svl2_tb_ref;
     if (snp.id.victim) begin
       if (snp.op != SNP_INV) fail($sformatf("%s %s: victim snoops invalidate", what,
                                             where(core, snp.line)));
+      if (cmo != null) cmo.on_victim_snoop(core, snp);
       return;
     end
     if (snp.op == SNP_SHARED && !rec.exclusive[core] && rec.presence[core] == PRES_PRESENT) begin
       fail($sformatf("%s %s, which is not the exclusive owner", what, where(core, snp.line)));
     end
     if (quiet_maintenance) return;
-    if (cmo != null && cmo.explains_snoop(core, snp)) return;
     reason = 0;
     for (int c = 0; c < cores; c++) begin
       if (c == core || !rec.pending_sent[c]) continue;
       if (snp.op == SNP_SHARED && rec.pending_op[c] == REQ_READ_SHARED) reason = 1;
       if (snp.op == SNP_INV && rec.pending_op[c] != REQ_READ_SHARED) reason = 1;
     end
+    if (!reason && cmo != null) reason = cmo.explains_snoop(core, snp);
     if (!reason) fail($sformatf("%s %s without a request from another core that needs it", what,
                                 where(core, snp.line)));
   endfunction
