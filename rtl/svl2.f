@@ -4,6 +4,7 @@ rtl/svl2_credit.sv
 rtl/svl2_csr.sv
 rtl/svl2_data.sv
 rtl/svl2_fifo.sv
+rtl/svl2_io_bridge.sv
 rtl/svl2_mem.sv
 rtl/svl2_mem_rd.sv
 rtl/svl2_mem_wbuf.sv

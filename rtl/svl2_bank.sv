@@ -87,7 +87,13 @@ module svl2_bank
     output part_id_t                             rsv_part_o,
     output logic            [Cfg.partitions-1:0] retry_pending_o,
     input  logic            [Cfg.partitions-1:0] token_ok_i,
-    input  logic            [Cfg.partitions-1:0] arb_token_ok_i
+    input  logic            [Cfg.partitions-1:0] arb_token_ok_i,
+
+    // io
+    output logic          io_rsp_ok_o,
+    output logic          io_rsp_valid_o,
+    output svl2_rsp_msg_t io_rsp_o,
+    input  logic          io_rsp_pop_i
 );
 
   // tag pipe and mshr unit
@@ -164,6 +170,11 @@ module svl2_bank
   logic [Cfg.mshrs-1:0] entry_free_q;
   logic [2:0] stage_set_valid;
   logic [2:0][15:0] stage_set;
+
+  // io
+  logic io_base_valid;
+  logic [MaxMshrIdBits-1:0] io_base_mshr;
+  svl2_line_t io_base_line;
 
   // register file views
   logic [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways;
@@ -246,7 +257,9 @@ module svl2_bank
       .credit_ready_o    (credit_ready),
       .credit_requeue_o  (credit_requeue),
       .adm_s4_o          (adm_s4),
-      .adm_s3_o          (adm_s3)
+      .adm_s3_o          (adm_s3),
+      .io_rsp_ok_o       (io_rsp_ok_o),
+      .io_rsp_pop_i      (io_rsp_pop_i)
   );
 
   svl2_credit #(
@@ -275,7 +288,8 @@ module svl2_bank
       .rsv_wait_count_o (rsv_wait_count),
       .pending_o        (retry_pending),
       .gate_o           (retry_gate),
-      .wait_hold_o      (wait_hold)
+      .wait_hold_o      (wait_hold),
+      .io_rsp_ok_i      (io_rsp_ok_o)
   );
 
   // a partition's charge for an mshr ends when the entry becomes free
@@ -368,7 +382,11 @@ module svl2_bank
       .wbuf_l2_idx_i         (wbuf_l2_idx_o),
       .wbuf_done_valid_o     (wbuf_done_valid_o),
       .wbuf_done_idx_o       (wbuf_done_idx_o),
-      .wbuf_done_dirty_o     (wbuf_done_dirty_o)
+      .wbuf_done_dirty_o     (wbuf_done_dirty_o),
+      .io_rsp_ok_i           (io_rsp_ok_o),
+      .io_base_valid_i       (io_base_valid),
+      .io_base_mshr_i        (io_base_mshr[MshrBits-1:0]),
+      .io_base_line_i        (io_base_line)
   );
 
   svl2_snoop #(
@@ -433,7 +451,13 @@ module svl2_bank
       .corr_err_o   (corr_err_o),
       .scrub_drop_o (scrub_drop_o),
       .err_valid_o  (err_valid_o),
-      .err_line_o   (err_line_o)
+      .err_line_o   (err_line_o),
+      .io_valid_o   (io_rsp_valid_o),
+      .io_rsp_o     (io_rsp_o),
+      .io_pop_i     (io_rsp_pop_i),
+      .base_valid_o (io_base_valid),
+      .base_mshr_o  (io_base_mshr),
+      .base_line_o  (io_base_line)
   );
 
   assign wbuf_l2_idx_o = data_wbuf_idx[WbufBits-1:0];

@@ -41,7 +41,10 @@ module svl2_credit #(
     // retries, and wait entries held back for the arbiter
     output logic               [Cfg.partitions-1:0] pending_o,
     output logic               [Cfg.partitions-1:0] gate_o,
-    output logic                                    wait_hold_o
+    output logic                                    wait_hold_o,
+
+    // io
+    input logic io_rsp_ok_i
 );
 
   import svl2_pkg::*;
@@ -82,6 +85,9 @@ module svl2_credit #(
         req_elig[p][r] = (pend_q[p][r] != '0);
         if (r < Cfg.cores) begin
           req_elig[p][r] = req_elig[p][r] && rsp_ok_i[r];
+        end
+        if (r == RequesterIo) begin
+          req_elig[p][r] = req_elig[p][r] && io_rsp_ok_i;
         end
       end
     end

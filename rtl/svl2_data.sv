@@ -30,10 +30,18 @@ module svl2_data #(
     output svl2_pkg::svl2_line_t               scrub_line_o,
 
     // error events and counter pulses
-    output logic                               corr_err_o,
-    output logic                               scrub_drop_o,
-    output logic                               err_valid_o,
-    output svl2_pkg::line_addr_t               err_line_o
+    output logic                 corr_err_o,
+    output logic                 scrub_drop_o,
+    output logic                 err_valid_o,
+    output svl2_pkg::line_addr_t err_line_o,
+
+    // io: response slots of the bridge, and the old line of a partial write to its mshr
+    output logic                                               io_valid_o,
+    output rsp_msg_t                                           io_rsp_o,
+    input  logic                                               io_pop_i,
+    output logic                                               base_valid_o,
+    output logic                 [svl2_pkg::MaxMshrIdBits-1:0] base_mshr_o,
+    output svl2_pkg::svl2_line_t                               base_line_o
 );
 
   import svl2_pkg::*;
@@ -110,6 +118,9 @@ module svl2_data #(
   logic                          d1_wbuf_valid_q;
   logic                          d1_scrub_ok_q;
   logic      [     CoreBits-1:0] d1_core_q;
+  logic                          d1_io_q;
+  logic                          d1_io_base_q;
+  logic      [MaxMshrIdBits-1:0] d1_io_mshr_q;
   logic      [MaxWbufIdBits-1:0] d1_wbuf_q;
   location_t                     d1_location_q;
   rsp_msg_t                      d1_rsp_q;
@@ -120,12 +131,14 @@ module svl2_data #(
       d1_rsp_valid_q <= 1'b0;
       d1_wbuf_valid_q <= 1'b0;
       d1_scrub_ok_q <= 1'b0;
+      d1_io_base_q <= 1'b0;
     end else begin
       d1_read_q <= cmd_read;
       d1_rsp_valid_q <= cmd_valid_i && cmd_i.rsp_valid;
       d1_wbuf_valid_q <= cmd_read && cmd_i.wbuf_valid;
       // the victim way is about to be refilled, so its line is not scrubbed
       d1_scrub_ok_q <= cmd_read && !cmd_i.wbuf_valid;
+      d1_io_base_q <= cmd_read && cmd_i.io_base_valid;
     end
   end
 
@@ -133,6 +146,8 @@ module svl2_data #(
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i) begin
       d1_core_q <= CoreBits'(cmd_i.rsp_dest);
+      d1_io_q <= (Cfg.io_enable != 0) && (cmd_i.rsp_dest == requester_t'(RequesterIo));
+      d1_io_mshr_q <= cmd_i.io_base_mshr;
       d1_wbuf_q <= cmd_i.wbuf;
       d1_location_q <= cmd_location;
       d1_rsp_q <= cmd_i.rsp;
@@ -168,6 +183,9 @@ module svl2_data #(
   logic                          d2_uncorrectable_q;
   logic                          d2_scrub_q;
   logic      [     CoreBits-1:0] d2_core_q;
+  logic                          d2_io_q;
+  logic                          d2_io_base_q;
+  logic      [MaxMshrIdBits-1:0] d2_io_mshr_q;
   logic      [MaxWbufIdBits-1:0] d2_wbuf_q;
   location_t                     d2_location_q;
   rsp_msg_t                      d2_rsp_q;
@@ -186,6 +204,7 @@ module svl2_data #(
       d2_corrected_q <= 1'b0;
       d2_uncorrectable_q <= 1'b0;
       d2_scrub_q <= 1'b0;
+      d2_io_base_q <= 1'b0;
     end else begin
       d2_rsp_valid_q <= d1_rsp_valid_q;
       d2_wbuf_valid_q <= d1_wbuf_valid_q;
@@ -193,12 +212,15 @@ module svl2_data #(
       d2_uncorrectable_q <= d1_any_uncorrectable;
       // a line with an uncorrectable word is logged, not scrubbed
       d2_scrub_q <= d1_scrub_ok_q && d1_any_corrected && !d1_any_uncorrectable && !d1_written;
+      d2_io_base_q <= d1_io_base_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (d1_rsp_valid_q || d1_read_q) begin
       d2_core_q <= d1_core_q;
+      d2_io_q <= d1_io_q;
+      d2_io_mshr_q <= d1_io_mshr_q;
       d2_wbuf_q <= d1_wbuf_q;
       d2_location_q <= d1_location_q;
       d2_rsp_q <= d1_rsp_q;
@@ -214,7 +236,7 @@ module svl2_data #(
   logic [Cfg.cores-1:0] rsp_full;
 
   for (genvar core = 0; core < Cfg.cores; core++) begin : gen_rsp
-    assign rsp_push[core] = d2_rsp_valid_q && (d2_core_q == CoreBits'(core));
+    assign rsp_push[core] = d2_rsp_valid_q && !d2_io_q && (d2_core_q == CoreBits'(core));
 
     // the slot count is kept by the tag pipe, so the occupancy output is left open
     /* verilator lint_off PINCONNECTEMPTY */
@@ -237,14 +259,51 @@ module svl2_data #(
     assign rsp_valid_o[core] = !rsp_empty[core];
   end
 
+  // io response slots
+  logic io_rsp_push;
+  logic io_rsp_empty;
+  logic io_rsp_full;
+
+  if (Cfg.io_enable != 0) begin : gen_io_rsp
+    assign io_rsp_push = d2_rsp_valid_q && d2_io_q;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    svl2_fifo #(
+        .data_t(rsp_msg_t),
+        .Depth (Cfg.rsp_slots)
+    ) u_io_slots (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (io_rsp_push),
+        .data_i (d2_rsp_q),
+        .pop_i  (io_pop_i),
+        .data_o (io_rsp_o),
+        .empty_o(io_rsp_empty),
+        .full_o (io_rsp_full),
+        .count_o()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end else begin : gen_no_io_rsp
+    assign io_rsp_push = 1'b0;
+    assign io_rsp_empty = 1'b1;
+    assign io_rsp_full = 1'b0;
+    assign io_rsp_o = '0;
+  end
+
+  assign io_valid_o   = !io_rsp_empty;
+
+  assign base_valid_o = d2_io_base_q;
+  assign base_mshr_o  = d2_io_mshr_q;
+  assign base_line_o  = d2_rsp_q.line_data;
+
   // victim data and events
   assign wbuf_valid_o = d2_wbuf_valid_q;
-  assign wbuf_idx_o = d2_wbuf_q;
-  assign wbuf_line_o = d2_rsp_q.line_data;
+  assign wbuf_idx_o   = d2_wbuf_q;
+  assign wbuf_line_o  = d2_rsp_q.line_data;
 
-  assign corr_err_o = d2_corrected_q;
-  assign err_valid_o = d2_uncorrectable_q;
-  assign err_line_o = d2_location_q.line;
+  assign corr_err_o   = d2_corrected_q;
+  assign err_valid_o  = d2_uncorrectable_q;
+  assign err_line_o   = d2_location_q.line;
 
   // scrub queue, oldest at entry 0; a cancelled or issued entry frees its place at once
   scrub_entry_t [ScrubDepth-1:0] scrub_entry_q;
@@ -311,7 +370,8 @@ module svl2_data #(
 `ifndef SYNTHESIS
   rsp_dest_is_core_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && cmd_i.rsp_valid |-> (int'(cmd_i.rsp_dest) < Cfg.cores));
+      cmd_valid_i && cmd_i.rsp_valid |-> (int'(cmd_i.rsp_dest) < Cfg.cores) ||
+      ((Cfg.io_enable != 0) && cmd_i.rsp_dest == requester_t'(RequesterIo)));
   rsp_data_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && cmd_i.rsp_valid && cmd_i.rsp.has_data |->
@@ -326,6 +386,11 @@ module svl2_data #(
   // a response slot was reserved when the op entered the pipe
   rsp_slot_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_push & rsp_full & ~rsp_pop_i) == '0);
+  io_rsp_slot_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(io_rsp_push && io_rsp_full && !io_pop_i));
+  io_base_needs_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i.io_base_valid |-> (cmd_i.kind == DATA_READ) && !cmd_i.rsp_valid);
   scrub_live_packed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((scrub_live_q + 1'b1) & scrub_live_q) == '0);

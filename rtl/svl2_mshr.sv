@@ -80,7 +80,13 @@ module svl2_mshr #(
     input  logic                 [WbufBits-1:0] wbuf_l2_idx_i,
     output logic                                wbuf_done_valid_o,
     output logic                 [WbufBits-1:0] wbuf_done_idx_o,
-    output logic                                wbuf_done_dirty_o
+    output logic                                wbuf_done_dirty_o,
+
+    // io: response slot of the bridge and the old line read for a partial write
+    input logic                                io_rsp_ok_i,
+    input logic                                io_base_valid_i,
+    input logic                 [MshrBits-1:0] io_base_mshr_i,
+    input svl2_pkg::svl2_line_t                io_base_line_i
 );
 
 
@@ -134,6 +140,13 @@ module svl2_mshr #(
   logic [Cfg.mshrs-1:0] snoop_done_q;
   logic [Cfg.mshrs-1:0][Cfg.cores-1:0] keep_q;
   logic [Cfg.mshrs-1:0] snp_dirty_q;
+
+  // io write: written bytes, install at completion, old line still to come
+  logic [Cfg.mshrs-1:0][LineBytes-1:0] io_strb_q;
+  logic [Cfg.mshrs-1:0] io_install_q;
+  logic [Cfg.mshrs-1:0] io_base_q;
+  logic [Cfg.mshrs-1:0] io_base_done_q;
+  logic [Cfg.mshrs-1:0] io_snp_data_q;
 
   // victim record
   logic [Cfg.mshrs-1:0] vic_lock_q;
@@ -219,7 +232,24 @@ module svl2_mshr #(
         ok = grant_ok[c] && rsp_ok[c];
       end
     end
+    if ((Cfg.io_enable != 0) && src == requester_t'(RequesterIo)) begin
+      ok = io_rsp_ok_i;
+    end
     return ok;
+  endfunction
+
+  // Bytes written by an io write win over every older copy, and a word keeps the older
+  // copy's poison unless all its bytes were written.
+  function automatic svl2_line_t io_merge(svl2_line_t held, svl2_line_t incoming,
+                                          logic [LineBytes-1:0] strb);
+    svl2_line_t merged;
+    for (int unsigned k = 0; k < LineBytes; k++) begin
+      merged.data[8*k+:8] = strb[k] ? held.data[8*k+:8] : incoming.data[8*k+:8];
+    end
+    for (int unsigned w = 0; w < WordsPerLine; w++) begin
+      merged.poison[w] = (&strb[8*w+:8]) ? held.poison[w] : incoming.poison[w];
+    end
+    return merged;
   endfunction
 
   function automatic logic set_busy(logic [SetBits-1:0] set, logic [PipeSets-1:0] valid,
@@ -343,7 +373,7 @@ module svl2_mshr #(
         op_o.kind = OP_VREAD;
       end
       SelComplete: begin
-        op_o.kind = need_fill_q[op_idx] ? OP_FILL : OP_SNPDONE;
+        op_o.kind = (need_fill_q[op_idx] || io_install_q[op_idx]) ? OP_FILL : OP_SNPDONE;
         op_o.rsv  = core_ok(req_q[op_idx].src, grant_ok_i, rsp_ok_i);
       end
       SelGrant: begin
@@ -490,6 +520,11 @@ module svl2_mshr #(
       l1_dirty_q <= '0;
       done_pend_q <= '0;
       older_q <= '0;
+      io_strb_q <= '0;
+      io_install_q <= '0;
+      io_base_q <= '0;
+      io_base_done_q <= '0;
+      io_snp_data_q <= '0;
     end else begin
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
         logic own_accept;
@@ -500,7 +535,9 @@ module svl2_mshr #(
         unique case (phase_q[m])
           PhIdle:  ;
           PhWait: begin
-            if ((!need_fill_q[m] || (&beat_q[m])) && (!need_snoop_q[m] || snoop_done_q[m])) begin
+            // an io write installed without a fill must not overwrite a dirty victim unread
+            if ((!need_fill_q[m] || (&beat_q[m])) && (!need_snoop_q[m] || snoop_done_q[m]) &&
+                (!io_base_q[m] || io_base_done_q[m]) && (!l2_dirty_q[m] || vread_issued_q[m])) begin
               phase_q[m] <= PhComplete;
             end
           end
@@ -602,7 +639,34 @@ module svl2_mshr #(
             older_q[m][k] <= 1'b0;
           end
         end
+
+        // io
+        if (io_base_valid_i && io_base_mshr_i == MshrBits'(m)) begin
+          io_base_done_q[m] <= 1'b1;
+        end
+        if (snp_data_valid_i && snp_data_mshr_i == MshrBits'(m)) begin
+          io_snp_data_q[m] <= 1'b1;
+        end
+        if (cmd_start[m]) begin
+          io_strb_q[m] <= cmd_i.io_write ? cmd_i.io_strb : '0;
+          io_install_q[m] <= cmd_i.io_install;
+          io_base_q[m] <= cmd_i.io_base;
+          io_base_done_q[m] <= 1'b0;
+          io_snp_data_q[m] <= 1'b0;
+        end
       end
+    end
+  end
+
+  // a fill beat replaces its half of the line, except the bytes an io write has written
+  svl2_line_t [Cfg.mshrs-1:0] fill_line;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      fill_line[m] = line_q[m];
+      fill_line[m].data[fill_beat_i*BeatBits+:BeatBits] = fill_data_i;
+      fill_line[m].poison[fill_beat_i*WordsPerBeat+:WordsPerBeat] =
+          {WordsPerBeat{fill_err_i || fill_poison_i}};
     end
   end
 
@@ -617,12 +681,18 @@ module svl2_mshr #(
         end
       end
       if (fill_valid_i && fill_mshr_i == MshrBits'(m)) begin
-        line_q[m].data[fill_beat_i*BeatBits+:BeatBits] <= fill_data_i;
-        line_q[m].poison[fill_beat_i*WordsPerBeat+:WordsPerBeat] <=
-            {WordsPerBeat{fill_err_i || fill_poison_i}};
+        line_q[m] <= io_merge(line_q[m], fill_line[m], io_strb_q[m]);
       end
       if (snp_data_valid_i && snp_data_mshr_i == MshrBits'(m)) begin
-        line_q[m] <= snp_data_i;
+        line_q[m] <= io_merge(line_q[m], snp_data_i, io_strb_q[m]);
+      end
+      // the old line of a partial io write, unless dirty snoop data has already replaced it
+      if (io_base_valid_i && io_base_mshr_i == MshrBits'(m) && !io_snp_data_q[m] &&
+          !(snp_data_valid_i && snp_data_mshr_i == MshrBits'(m))) begin
+        line_q[m] <= io_merge(line_q[m], io_base_line_i, io_strb_q[m]);
+      end
+      if (cmd_start[m] && cmd_i.io_write) begin
+        line_q[m] <= cmd_i.io_line;
       end
       if (wbuf_req_valid_o && wbuf_gnt_valid_i && wb_idx == MshrBits'(m)) begin
         wbuf_q[m] <= wbuf_gnt_idx_i;
@@ -721,7 +791,8 @@ module svl2_mshr #(
       cmd_valid_i && cmd_i.replay_done |-> phase_q[cmd_idx] == PhReplayPass);
   start_has_work_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && (cmd_i.alloc || cmd_i.takeover) |-> cmd_i.needs_fill || cmd_i.needs_snoop);
+      cmd_valid_i && (cmd_i.alloc || cmd_i.takeover) |-> cmd_i.needs_fill || cmd_i.needs_snoop ||
+      cmd_i.io_write);
   dirty_victim_has_wbuf_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && (cmd_i.alloc || cmd_i.takeover) && cmd_i.victim_valid && cmd_i.victim_dirty
@@ -818,5 +889,22 @@ module svl2_mshr #(
       wait_deq == (op_accept && op_o.kind == OP_REQ));
   one_transaction_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared);
+
+  // io
+  io_base_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      io_base_valid_i |-> phase_q[io_base_mshr_i] == PhWait && io_base_q[io_base_mshr_i] &&
+      !io_base_done_q[io_base_mshr_i]);
+  io_write_not_taken_over_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i.io_write |-> !cmd_i.takeover);
+  if (Cfg.io_enable != 0) begin : gen_io_asserts
+    io_write_only_from_io_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cmd_valid_i && cmd_i.io_write |-> cmd_i.req.src == requester_t'(RequesterIo));
+  end else begin : gen_no_io_asserts
+    no_io_write_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && cmd_i.io_write));
+  end
 `endif
 endmodule

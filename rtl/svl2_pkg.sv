@@ -143,6 +143,28 @@ package svl2_pkg;
       io_enable: 0
   };
 
+  // small io build
+  localparam svl2_cfg_t CfgSmallIo = '{
+      cores: 4,
+      banks: 2,
+      sets: 4,
+      ways: 4,
+      mshrs: 4,
+      wbufs: 2,
+      wait_entries: 2,
+      grant_entries: 2,
+      rsp_slots: 1,
+      rd_req_slots: 2,
+      wr_req_slots: 1,
+      snprsp_slots: 1,
+      ack_slots: 2,
+      partitions: 8,
+      pa_bits: 40,
+      failed_wr_entries: 2,
+      scrub_entries: 1,
+      io_enable: 1
+  };
+
   localparam svl2_cfg_t CfgFormal = '{
       cores: 2,
       banks: 1,
@@ -281,7 +303,8 @@ package svl2_pkg;
     OP_VREAD = 4'd5,
     OP_SCRUB = 4'd6,
     OP_CMO = 4'd7,
-    OP_CREDIT = 4'd8
+    OP_CREDIT = 4'd8,
+    OP_IO_WRITE = 4'd9
   } pipe_kind_e;
 
   // a whole request as the port hands it to a bank, and as the wait pool keeps it
@@ -334,7 +357,7 @@ package svl2_pkg;
   // bank to sequencer: RSP_COMP ends a step, RSP_RETRY refuses it and RSP_CREDIT allows one
   // credited resend for the partition
   typedef struct packed {
-    rsp_op_e op;
+    rsp_op_e  op;
     part_id_t part;
   } svl2_cmo_rsp_t;
 
@@ -384,6 +407,12 @@ package svl2_pkg;
     logic deferred;
     logic replay_done;
     pipe_kind_e kind;
+    // io
+    logic io_write;
+    logic io_install;
+    logic io_base;
+    logic [LineBytes-1:0] io_strb;
+    svl2_line_t io_line;
   } svl2_mshr_cmd_t;
 
   // tag pipe to the credit, quota and token units: what the op in s4 takes or gives back
@@ -454,6 +483,9 @@ package svl2_pkg;
     svl2_rsp_msg_t rsp;
     logic wbuf_valid;
     logic [MaxWbufIdBits-1:0] wbuf;
+    // io
+    logic io_base_valid;
+    logic [MaxMshrIdBits-1:0] io_base_mshr;
   } svl2_data_cmd_t;
 
   // whole snoop response as the port hands it to a bank

@@ -34,7 +34,7 @@ module svl2_port #(
     input  ack_t    [Cfg.cores-1:0] core_ack_i,
     output logic    [Cfg.cores-1:0] core_ack_credit_o,
 
-    // io slave, held idle in this build
+    // io slave, held idle in the cpu build
     input  logic [  3:0] s_axi_awid_i,
     input  logic [ 39:0] s_axi_awaddr_i,
     input  logic [  7:0] s_axi_awlen_i,
@@ -89,7 +89,13 @@ module svl2_port #(
     output svl2_pkg::svl2_snprsp_msg_t [Cfg.banks-1:0] bank_snprsp_o,
     output logic [Cfg.banks-1:0] bank_ack_valid_o,
     output logic [Cfg.banks-1:0][1:0] bank_ack_core_o,
-    output logic [Cfg.banks-1:0][svl2_pkg::MaxGrantIdBits-1:0] bank_ack_entry_o
+    output logic [Cfg.banks-1:0][svl2_pkg::MaxGrantIdBits-1:0] bank_ack_entry_o,
+
+    // io
+    input  logic                    [Cfg.banks-1:0] bank_io_rsp_ok_i,
+    input  logic                    [Cfg.banks-1:0] bank_io_rsp_valid_i,
+    input  svl2_pkg::svl2_rsp_msg_t [Cfg.banks-1:0] bank_io_rsp_i,
+    output logic                    [Cfg.banks-1:0] bank_io_rsp_pop_o
 );
 
   import svl2_pkg::*;
@@ -212,13 +218,18 @@ module svl2_port #(
     );
   end
 
+  // io bridge requests, index = bank
+  logic [Banks-1:0] io_req_valid;
+  svl2_port_op_t [Banks-1:0] io_req;
+  logic [Banks-1:0] io_req_issue;
+
   for (genvar b = 0; b < Banks; b++) begin : gen_arb
     svl2_port_bank_arb #(
         .Cfg(Cfg)
     ) u_arb (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .weight_i(port_weight_i[Cores-1:0]),
+        .weight_i(port_weight_i[Cores+Cfg.io_enable-1:0]),
         .rd_valid_i(arb_rd_valid[b]),
         .rd_req_i(arb_rd_req[b]),
         .rd_next_valid_i(arb_rd_next_valid[b]),
@@ -233,7 +244,11 @@ module svl2_port #(
         .rsp_ok_i(bank_rsp_ok_i[b]),
         .op_valid_o(bank_op_valid_o[b]),
         .op_o(bank_op_o[b]),
-        .op_ready_i(bank_op_ready_i[b])
+        .op_ready_i(bank_op_ready_i[b]),
+        .io_valid_i(io_req_valid[b]),
+        .io_op_i(io_req[b]),
+        .io_issue_o(io_req_issue[b]),
+        .io_rsp_ok_i(bank_io_rsp_ok_i[b])
     );
   end
 
@@ -327,32 +342,87 @@ module svl2_port #(
     end
   end
 
-  // io slave idle in this build
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = '0;
-  assign s_axi_bresp_o = '0;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = '0;
-  assign s_axi_rdata_o = '0;
-  assign s_axi_rresp_o = '0;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
+  // io slave: the bridge in the io build, idle in the cpu build
+  if (Cfg.io_enable != 0) begin : gen_io
+    svl2_io_bridge #(
+        .Cfg(Cfg)
+    ) u_io_bridge (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .init_done_i    (init_done_i),
+        .port_part_i    (port_part_i[Cores]),
+        .s_axi_awid_i   (s_axi_awid_i),
+        .s_axi_awaddr_i (s_axi_awaddr_i),
+        .s_axi_awlen_i  (s_axi_awlen_i),
+        .s_axi_awsize_i (s_axi_awsize_i),
+        .s_axi_awburst_i(s_axi_awburst_i),
+        .s_axi_awvalid_i(s_axi_awvalid_i),
+        .s_axi_awready_o(s_axi_awready_o),
+        .s_axi_wdata_i  (s_axi_wdata_i),
+        .s_axi_wstrb_i  (s_axi_wstrb_i),
+        .s_axi_wlast_i  (s_axi_wlast_i),
+        .s_axi_wvalid_i (s_axi_wvalid_i),
+        .s_axi_wready_o (s_axi_wready_o),
+        .s_axi_bid_o    (s_axi_bid_o),
+        .s_axi_bresp_o  (s_axi_bresp_o),
+        .s_axi_bvalid_o (s_axi_bvalid_o),
+        .s_axi_bready_i (s_axi_bready_i),
+        .s_axi_arid_i   (s_axi_arid_i),
+        .s_axi_araddr_i (s_axi_araddr_i),
+        .s_axi_arlen_i  (s_axi_arlen_i),
+        .s_axi_arsize_i (s_axi_arsize_i),
+        .s_axi_arburst_i(s_axi_arburst_i),
+        .s_axi_arvalid_i(s_axi_arvalid_i),
+        .s_axi_arready_o(s_axi_arready_o),
+        .s_axi_rid_o    (s_axi_rid_o),
+        .s_axi_rdata_o  (s_axi_rdata_o),
+        .s_axi_rresp_o  (s_axi_rresp_o),
+        .s_axi_rlast_o  (s_axi_rlast_o),
+        .s_axi_rvalid_o (s_axi_rvalid_o),
+        .s_axi_rready_i (s_axi_rready_i),
+        .req_valid_o    (io_req_valid),
+        .req_o          (io_req),
+        .req_issue_i    (io_req_issue),
+        .rsp_valid_i    (bank_io_rsp_valid_i),
+        .rsp_i          (bank_io_rsp_i),
+        .rsp_pop_o      (bank_io_rsp_pop_o)
+    );
 
-  logic unused_io;
-  assign unused_io = ^{s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i,
-                       s_axi_awburst_i, s_axi_awlock_i, s_axi_awvalid_i, s_axi_wdata_i,
-                       s_axi_wstrb_i, s_axi_wlast_i, s_axi_wvalid_i, s_axi_bready_i,
-                       s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i,
-                       s_axi_arburst_i, s_axi_arlock_i, s_axi_arvalid_i, s_axi_rready_i,
-                       port_part_i[Cores], port_weight_i[Cores]};
+    // exclusive accesses complete as normal accesses
+    logic unused_lock;
+    assign unused_lock = ^{s_axi_awlock_i, s_axi_arlock_i};
+  end else begin : gen_no_io
+    assign s_axi_awready_o = 1'b0;
+    assign s_axi_wready_o = 1'b0;
+    assign s_axi_bid_o = '0;
+    assign s_axi_bresp_o = '0;
+    assign s_axi_bvalid_o = 1'b0;
+    assign s_axi_arready_o = 1'b0;
+    assign s_axi_rid_o = '0;
+    assign s_axi_rdata_o = '0;
+    assign s_axi_rresp_o = '0;
+    assign s_axi_rlast_o = 1'b0;
+    assign s_axi_rvalid_o = 1'b0;
+    assign io_req_valid = '0;
+    assign io_req = '0;
+    assign bank_io_rsp_pop_o = '0;
+
+    logic unused_io;
+    assign unused_io = ^{s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i,
+                         s_axi_awburst_i, s_axi_awlock_i, s_axi_awvalid_i, s_axi_wdata_i,
+                         s_axi_wstrb_i, s_axi_wlast_i, s_axi_wvalid_i, s_axi_bready_i,
+                         s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i,
+                         s_axi_arburst_i, s_axi_arlock_i, s_axi_arvalid_i, s_axi_rready_i,
+                         port_part_i[Cores], port_weight_i[Cores], io_req_issue,
+                         bank_io_rsp_ok_i, bank_io_rsp_valid_i, bank_io_rsp_i};
+  end
 
 `ifndef SYNTHESIS
   for (genvar b = 0; b < Banks; b++) begin : gen_bank_asserts
     op_handshake_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_op_valid_o[b] |-> bank_op_o[b].req.src < requester_t'(Cores));
+        bank_op_valid_o[b] |-> bank_op_o[b].req.src < requester_t'(Cores) ||
+        ((Cfg.io_enable != 0) && bank_op_o[b].req.src == requester_t'(RequesterIo)));
     op_bank_matches_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_op_valid_o[b] |-> (Banks == 1) || (bank_op_o[b].req.line[0] == b[0]));
@@ -371,8 +441,8 @@ module svl2_port #(
 
   io_slave_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o && !s_axi_bvalid_o &&
-      !s_axi_rvalid_o);
+      (Cfg.io_enable != 0) || (!s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o &&
+      !s_axi_bvalid_o && !s_axi_rvalid_o));
 `endif
 
 endmodule

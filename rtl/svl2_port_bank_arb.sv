@@ -6,7 +6,7 @@ module svl2_port_bank_arb
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [Cfg.cores-1:0][3:0] weight_i,
+    input logic [Cfg.cores+Cfg.io_enable-1:0][3:0] weight_i,
 
     // read queues, head and the entry behind it, index = core
     input  logic           [Cfg.cores-1:0] rd_valid_i,
@@ -26,15 +26,24 @@ module svl2_port_bank_arb
     input logic [Cfg.cores-1:0]       grant_ok_i,
     input logic [Cfg.cores-1:0]       rsp_ok_i,
 
+    // io, one read-class candidate with its line and strobes
+    input  logic          io_valid_i,
+    input  svl2_port_op_t io_op_i,
+    output logic          io_issue_o,
+    input  logic          io_rsp_ok_i,
+
     // op to the tag pipe
     output logic          op_valid_o,
     output svl2_port_op_t op_o,
     input  logic          op_ready_i
 );
 
-  // candidates: writes of cores 0..n-1, then reads
+  // candidates: writes of cores 0..n-1, then reads, then the io bridge in the io build
   localparam int unsigned Cores = Cfg.cores;
-  localparam int unsigned Cands = 2 * Cores;
+  localparam int unsigned Io = (Cfg.io_enable != 0) ? 1 : 0;
+  localparam int unsigned Reqs = Cores + Io;
+  localparam int unsigned Cands = 2 * Cores + Io;
+  localparam int unsigned IoCand = 2 * Cores;
   localparam int unsigned CandBits = idx_bits(Cands);
   localparam int unsigned CoreBits = idx_bits(Cores);
   localparam int unsigned SetBits = idx_bits(Cfg.sets);
@@ -77,6 +86,9 @@ module svl2_port_bank_arb
       op_ok[c] = rsp_ok_i[c];
       op_ok[Cores+c] = grant_ok_i[c] && rsp_ok_i[c];
     end
+    if (Io != 0) begin
+      op_ok[Cands-1] = io_rsp_ok_i;
+    end
   end
 
   assign op_eligible = op_valid_q && op_ok[op_cand_q] && !set_busy(op_set_q);
@@ -96,6 +108,7 @@ module svl2_port_bank_arb
       wr_issue_o[c] = taken[c];
       rd_pop_o[c]   = taken[Cores+c];
     end
+    io_issue_o = (Io != 0) && taken[Cands-1];
   end
 
   // candidate view
@@ -122,6 +135,17 @@ module svl2_port_bank_arb
     assign cand_valid[Cores+c] = in_reg[Cores+c] ? (op_eligible && rd_next_valid_i[c]) :
         rd_valid_i[c];
     assign cand_set[Cores+c] = set_of(rd_cand[c].line);
+  end
+
+  // io sits out while its op is offered, as a write does
+  if (Io != 0) begin : gen_io_cand
+    assign head_valid[IoCand] = io_valid_i;
+    assign head_set[IoCand]   = set_of(io_op_i.req.line);
+    assign cand_valid[IoCand] = io_valid_i && !in_reg[IoCand];
+    assign cand_set[IoCand]   = head_set[IoCand];
+  end else begin : gen_no_io
+    logic unused_io;
+    assign unused_io = ^{io_valid_i, io_op_i, io_rsp_ok_i};
   end
 
   // an op taken now puts its set in s1, so that set is left out of this pick
@@ -199,26 +223,26 @@ module svl2_port_bank_arb
     end
   end
 
-  // weighted round robin, writes before reads
-  logic [Cores-1:0] wr_elig;
-  logic [Cores-1:0] rd_elig;
-  logic [Cores-1:0] class_req;
+  // weighted round robin, writes before reads; the io bridge is the last read requester
+  logic [Reqs-1:0] wr_elig;
+  logic [Reqs-1:0] rd_elig;
+  logic [Reqs-1:0] class_req;
   logic class_write;
-  logic [Cores-1:0][3:0] budget_q;
-  logic [Cores-1:0] has_budget;
+  logic [Reqs-1:0][3:0] budget_q;
+  logic [Reqs-1:0] has_budget;
   logic refill;
-  logic [Cores-1:0] wrr_req;
-  logic [Cores-1:0] wrr_grant;
+  logic [Reqs-1:0] wrr_req;
+  logic [Reqs-1:0] wrr_grant;
   logic wrr_valid;
   logic wrr_advance;
 
-  assign wr_elig = elig[Cores-1:0];
+  assign wr_elig = Reqs'(elig[Cores-1:0]);
   assign rd_elig = elig[Cands-1:Cores];
   assign class_write = (wr_elig != '0);
   assign class_req = class_write ? wr_elig : rd_elig;
 
   always_comb begin
-    for (int unsigned c = 0; c < Cores; c++) begin
+    for (int unsigned c = 0; c < Reqs; c++) begin
       has_budget[c] = (budget_q[c] != '0);
     end
   end
@@ -229,7 +253,7 @@ module svl2_port_bank_arb
   assign wrr_advance = load && !age_pick && wrr_valid;
 
   svl2_rr_arb #(
-      .Width(Cores)
+      .Width(Reqs)
   ) u_wrr_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -247,7 +271,7 @@ module svl2_port_bank_arb
     if (!rst_ni) begin
       budget_q <= '0;
     end else if (wrr_advance) begin
-      for (int unsigned c = 0; c < Cores; c++) begin
+      for (int unsigned c = 0; c < Reqs; c++) begin
         if (wrr_grant[c]) begin
           budget_q[c] <= (refill ? weight_of(weight_i[c]) : budget_q[c]) - 4'd1;
         end else if (refill) begin
@@ -268,7 +292,7 @@ module svl2_port_bank_arb
     if (age_pick) begin
       winner = oldest;
     end else if (class_write) begin
-      winner[Cores-1:0] = wrr_grant;
+      winner[Cores-1:0] = wrr_grant[Cores-1:0];
     end else begin
       winner[Cands-1:Cores] = wrr_grant;
     end
@@ -288,6 +312,10 @@ module svl2_port_bank_arb
         winner_idx = cand_t'(Cores + c);
         winner_op.req = winner_op.req | rd_cand[c];
       end
+    end
+    if ((Io != 0) && winner[Cands-1]) begin
+      winner_idx = cand_t'(IoCand);
+      winner_op  = io_op_i;
     end
   end
 
@@ -387,7 +415,7 @@ module svl2_port_bank_arb
       wr_valid_i[CoreBits'(op_cand_q)] && (op_q == wr_op_i[CoreBits'(op_cand_q)]));
   offered_read_is_head_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_q && (op_cand_q >= cand_t'(Cores)) |->
+      op_valid_q && (op_cand_q >= cand_t'(Cores)) && (int'(op_cand_q) < 2 * Cores) |->
       rd_valid_i[CoreBits'(op_cand_q-cand_t'(Cores))] &&
       (op_q.req == rd_req_i[CoreBits'(op_cand_q-cand_t'(Cores))]));
   // a held op stays exactly as offered
@@ -398,11 +426,24 @@ module svl2_port_bank_arb
   ));
   read_offer_has_reservation_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_o && (op_cand_q >= cand_t'(Cores)) |->
+      op_valid_o && (op_cand_q >= cand_t'(Cores)) && (int'(op_cand_q) < 2 * Cores) |->
       grant_ok_i[op_o.req.src[CoreBits-1:0]] && rsp_ok_i[op_o.req.src[CoreBits-1:0]]);
   write_offer_has_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_valid_o && (op_cand_q < cand_t'(Cores)) |-> rsp_ok_i[op_o.req.src[CoreBits-1:0]]);
+
+  // io
+  if (Io != 0) begin : gen_io_asserts
+    io_offer_is_head_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        op_valid_q && (op_cand_q == cand_t'(IoCand)) |-> io_valid_i && (op_q == io_op_i));
+    io_offer_has_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        op_valid_o && (op_cand_q == cand_t'(IoCand)) |-> io_rsp_ok_i);
+    io_offer_is_io_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        op_valid_o && (op_cand_q == cand_t'(IoCand)) |-> op_o.req.src == requester_t'(RequesterIo));
+  end
 `endif
 
 endmodule

@@ -99,7 +99,11 @@ module svl2_tagpipe #(
     output logic                                           credit_ready_o,
     output logic                                           credit_requeue_o,
     output svl2_pkg::svl2_adm_event_t                      adm_s4_o,
-    output svl2_pkg::svl2_adm_hint_t                       adm_s3_o
+    output svl2_pkg::svl2_adm_hint_t                       adm_s3_o,
+
+    // io
+    output logic io_rsp_ok_o,
+    input  logic io_rsp_pop_i
 );
 
 
@@ -144,6 +148,9 @@ module svl2_tagpipe #(
     logic                     snp_dirty;
     logic [WayBits-1:0]       way;
     logic [MaxWbufIdBits-1:0] wbuf;
+    // io
+    logic                     is_io;
+    logic                     io_full;
   } pipe_op_t;
 
   typedef struct packed {
@@ -172,6 +179,9 @@ module svl2_tagpipe #(
     logic                 touch;
     logic                 occ_inc;
     logic                 occ_dec;
+    // io
+    logic                 io_install;
+    logic                 io_base;
   } decision_t;
 
   function automatic logic [SetBits-1:0] set_of(line_addr_t line);
@@ -204,6 +214,7 @@ module svl2_tagpipe #(
 
   logic       [GrantCountBits-1:0] grant_cnt_q      [Cfg.cores];
   logic       [  RspCountBits-1:0] rsp_cnt_q        [Cfg.cores];
+  logic       [  RspCountBits-1:0] io_rsp_cnt_q;
 
   logic                            init_done_q;
   logic       [       SetBits-1:0] walk_set_q;
@@ -211,6 +222,9 @@ module svl2_tagpipe #(
   logic                            s2_valid_q;
   pipe_op_t                        s2_op_q;
   svl2_line_t                      s2_line_q;
+  logic       [     LineBytes-1:0] s2_strb_q;
+  logic       [     LineBytes-1:0] s3_strb_q;
+  logic       [     LineBytes-1:0] s4_strb_q;
   logic                            s3_valid_q;
   pipe_op_t                        s3_op_q;
   svl2_line_t                      s3_line_q;
@@ -251,6 +265,7 @@ module svl2_tagpipe #(
   logic                            s1_valid;
   pipe_op_t                        s1_op;
   svl2_line_t                      s1_line;
+  logic       [     LineBytes-1:0] s1_strb;
 
   // a credit pass holds no set
   function automatic logic holds_set(logic valid, pipe_kind_e kind, logic [SetBits-1:0] op_set,
@@ -275,11 +290,23 @@ module svl2_tagpipe #(
     return ok;
   endfunction
 
+  // the io bridge takes no grant entry, only its response slot
+  function automatic logic io_slot_ok(logic need_rsp);
+    return !need_rsp || io_rsp_cnt_q != '0;
+  endfunction
+
+  function automatic logic is_io_src(requester_t src);
+    return (Cfg.io_enable != 0) && (src == requester_t'(RequesterIo));
+  endfunction
+
   always_comb begin
     logic is_core;
+    logic is_io;
     logic is_write;
+    logic is_io_write;
 
     is_core = (mshr_op_i.req.src < requester_t'(Cfg.cores));
+    is_io = is_io_src(mshr_op_i.req.src);
     mshr_cand = '0;
     mshr_cand.kind = mshr_op_i.kind;
     mshr_cand.req = mshr_op_i.req;
@@ -294,13 +321,15 @@ module svl2_tagpipe #(
     mshr_cand.is_core = is_core;
     mshr_cand.core = mshr_op_i.req.src[CoreBits-1:0];
     mshr_cand.rsv_grant = mshr_op_i.rsv && is_core;
-    mshr_cand.rsv_rsp = mshr_op_i.rsv && is_core;
+    mshr_cand.rsv_rsp = mshr_op_i.rsv && (is_core || is_io);
+    mshr_cand.is_io = is_io;
     mshr_cand.snp_keep = mshr_op_i.snp_keep[Cfg.cores-1:0];
     mshr_cand.snp_dirty = mshr_op_i.snp_dirty;
     mshr_cand.way = mshr_op_i.way[WayBits-1:0];
     mshr_cand.wbuf = mshr_op_i.wbuf;
 
     is_core = (credit_src_i < requester_t'(Cfg.cores));
+    is_io = is_io_src(credit_src_i);
     credit_cand = '0;
     credit_cand.kind = OP_CREDIT;
     credit_cand.req.src = credit_src_i;
@@ -308,7 +337,8 @@ module svl2_tagpipe #(
     credit_cand.rsv = is_core;
     credit_cand.is_core = is_core;
     credit_cand.core = credit_src_i[CoreBits-1:0];
-    credit_cand.rsv_rsp = is_core;
+    credit_cand.rsv_rsp = is_core || is_io;
+    credit_cand.is_io = is_io;
 
     scrub_cand = '0;
     scrub_cand.kind = OP_SCRUB;
@@ -317,9 +347,11 @@ module svl2_tagpipe #(
     scrub_cand.way = scrub_way_i;
 
     is_core = (port_op_i.req.src < requester_t'(Cfg.cores));
+    is_io = is_io_src(port_op_i.req.src);
     is_write = (port_op_i.req.op == REQ_WRITE_BACK) || (port_op_i.req.op == REQ_EVICT);
+    is_io_write = is_io && (port_op_i.req.op == REQ_IO_WRITE);
     port_cand = '0;
-    port_cand.kind = is_write ? OP_WRITE : OP_REQ;
+    port_cand.kind = is_write ? OP_WRITE : (is_io_write ? OP_IO_WRITE : OP_REQ);
     port_cand.req = port_op_i.req;
     port_cand.set = set_of(port_op_i.req.line);
     port_cand.rsv = is_core;
@@ -329,12 +361,30 @@ module svl2_tagpipe #(
     port_cand.core = port_op_i.req.src[CoreBits-1:0];
     port_cand.rsv_grant = is_core && !is_write;
     port_cand.rsv_rsp = is_core;
+
+    // io
+    port_cand.rsv = port_cand.rsv || is_io;
+    port_cand.rsv_rsp = port_cand.rsv_rsp || is_io;
+    port_cand.is_io = is_io;
+    port_cand.io_full = is_io_write && (port_op_i.strb == '1);
   end
 
   // mshr op, then credit pass, then scrub, then port; an op on a set in s2 to s4 waits
-  assign mshr_credit = credit_ok(mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp);
-  assign credit_pass_slot = credit_ok(credit_cand.core, 1'b0, credit_cand.rsv_rsp);
-  assign port_credit = credit_ok(port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp);
+  assign mshr_credit = mshr_cand.is_io ? io_slot_ok(
+      mshr_cand.rsv_rsp
+  ) : credit_ok(
+      mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp
+  );
+  assign credit_pass_slot = credit_cand.is_io ? io_slot_ok(
+      credit_cand.rsv_rsp
+  ) : credit_ok(
+      credit_cand.core, 1'b0, credit_cand.rsv_rsp
+  );
+  assign port_credit = port_cand.is_io ? io_slot_ok(
+      port_cand.rsv_rsp
+  ) : credit_ok(
+      port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp
+  );
   assign mshr_ok = init_done_q && mshr_op_valid_i && !set_busy(mshr_cand.set) && mshr_credit;
   assign credit_pass_ok = init_done_q && credit_valid_i && credit_pass_slot;
   assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
@@ -368,6 +418,9 @@ module svl2_tagpipe #(
       s1_line = port_op_i.line_data;
     end
   end
+
+  // io write strobes travel beside the line
+  assign s1_strb = (take_port && port_cand.kind == OP_IO_WRITE) ? port_op_i.strb : '0;
 
   // busy sets
   always_comb begin
@@ -544,6 +597,7 @@ module svl2_tagpipe #(
   ) u_decide (
       .kind_i         (s3_op_q.kind),
       .req_op_i       (s3_op_q.req.op),
+      .io_full_i      (s3_op_q.io_full),
       .self_i         (s3_self),
       .replay_i       (s3_op_q.replay),
       .rsv_i          (s3_op_q.rsv),
@@ -594,7 +648,9 @@ module svl2_tagpipe #(
       .upd_pres_o     (s3_upd_pres),
       .touch_o        (s3_dec.touch),
       .occ_inc_o      (s3_dec.occ_inc),
-      .occ_dec_o      (s3_dec.occ_dec)
+      .occ_dec_o      (s3_dec.occ_dec),
+      .io_install_o   (s3_dec.io_install),
+      .io_base_o      (s3_dec.io_base)
   );
 
   always_comb begin
@@ -668,6 +724,19 @@ module svl2_tagpipe #(
     end
   end
 
+  // io write strobes
+  always_ff @(posedge clk_i) begin
+    if (s1_valid) begin
+      s2_strb_q <= s1_strb;
+    end
+    if (s2_valid_q) begin
+      s3_strb_q <= s2_strb_q;
+    end
+    if (s3_valid_q) begin
+      s4_strb_q <= s3_strb_q;
+    end
+  end
+
   // s4: row write
   always_comb begin
     s4_new_row = s4_row_q;
@@ -725,6 +794,15 @@ module svl2_tagpipe #(
     mshr_cmd_o.deferred = s4_dec_q.deferred;
     mshr_cmd_o.replay_done = s4_dec_q.replay_done;
     mshr_cmd_o.kind = s4_op_q.kind;
+
+    // io write: the line and strobes go to the mshr, which merges them over the old data
+    mshr_cmd_o.io_write = (s4_op_q.kind == OP_IO_WRITE);
+    mshr_cmd_o.io_install = s4_dec_q.io_install;
+    mshr_cmd_o.io_base = s4_dec_q.io_base;
+    if (s4_op_q.kind == OP_IO_WRITE) begin
+      mshr_cmd_o.io_strb = s4_strb_q;
+      mshr_cmd_o.io_line = s4_line_q;
+    end
   end
 
   always_comb begin
@@ -775,6 +853,8 @@ module svl2_tagpipe #(
     data_cmd_o.rsp.has_data = s4_dec_q.rsp_has_data;
     data_cmd_o.wbuf_valid = (s4_op_q.kind == OP_VREAD);
     data_cmd_o.wbuf = s4_op_q.wbuf;
+    data_cmd_o.io_base_valid = s4_dec_q.io_base;
+    data_cmd_o.io_base_mshr = MaxMshrIdBits'(s4_mshr);
   end
 
   assign wr_outcome_valid_o = s4_valid_q && s4_dec_q.wr_valid;
@@ -806,6 +886,12 @@ module svl2_tagpipe #(
       adm_s3_o.wait_entry = !(s3_op_q.fresh && wait_hold_i);
       adm_s3_o.fill = !s3_hit_q;
       adm_s3_o.part = s3_op_q.req.part;
+    end
+    // an io write never waits, and a whole-line write needs no fill
+    if (s3_valid_q && s3_op_q.kind == OP_IO_WRITE && !s3_op_q.credited && !s3_gate) begin
+      adm_s3_o.alloc = 1'b1;
+      adm_s3_o.fill  = !s3_hit_q && !s3_op_q.io_full;
+      adm_s3_o.part  = s3_op_q.req.part;
     end
   end
 
@@ -849,6 +935,24 @@ module svl2_tagpipe #(
     end
   end
 
+  // io response slots
+  logic io_rsv_rsp;
+  logic io_rel_rsp;
+
+  assign io_rsv_rsp = s1_valid && s1_op.rsv_rsp && s1_op.is_io;
+  assign io_rel_rsp = s4_valid_q && s4_op_q.rsv_rsp && s4_op_q.is_io && !s4_dec_q.rsp_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_rsp_cnt_q <= RspCountBits'(Cfg.rsp_slots);
+    end else begin
+      io_rsp_cnt_q <= io_rsp_cnt_q - RspCountBits'(io_rsv_rsp) + RspCountBits'(io_rel_rsp) +
+          RspCountBits'(io_rsp_pop_i);
+    end
+  end
+
+  assign io_rsp_ok_o = (io_rsp_cnt_q != '0);
+
 `ifndef SYNTHESIS
   logic [Cfg.cores-1:0] s4_self_a;
   assign s4_self_a = core_mask(s4_op_q.is_core, s4_op_q.core);
@@ -868,7 +972,8 @@ module svl2_tagpipe #(
       !(s3_holds_set_a && s4_holds_set_a && s3_op_q.set == s4_op_q.set));
   credited_never_retried_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.credited |-> !(s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY));
+      s4_valid_q && s4_op_q.credited && s4_op_q.kind != OP_IO_WRITE
+      |-> !(s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY));
   credit_pass_answered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_op_q.kind == OP_CREDIT |-> s4_dec_q.rsp_valid &&
@@ -878,7 +983,7 @@ module svl2_tagpipe #(
       s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> s4_op_q.rsv_grant && s4_op_q.rsv_rsp);
   rsp_has_reservation_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.rsp_valid && s4_op_q.is_core |-> s4_op_q.rsv_rsp);
+      s4_valid_q && s4_dec_q.rsp_valid && (s4_op_q.is_core || s4_op_q.is_io) |-> s4_op_q.rsv_rsp);
   alloc_has_free_mshr_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_dec_q.alloc |-> free_mshr_count_i != '0);
@@ -924,6 +1029,25 @@ module svl2_tagpipe #(
     rsp_reserve_ok_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rsv_rsp[c] |-> rsp_cnt_q[c] != '0);
   end
+
+  // io
+  logic [RspCountBits+1:0] io_rsp_next_wide;
+  assign io_rsp_next_wide = (RspCountBits + 2)'(io_rsp_cnt_q) + (RspCountBits + 2)'(io_rel_rsp) +
+      (RspCountBits + 2)'(io_rsp_pop_i);
+  io_rsp_cnt_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      io_rsp_next_wide <= (RspCountBits + 2)'(Cfg.rsp_slots) + (RspCountBits + 2)'(io_rsv_rsp));
+  io_rsp_reserve_ok_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_rsv_rsp |-> io_rsp_cnt_q != '0);
+  io_takes_no_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid && s1_op.is_io |-> !s1_op.rsv_grant && !s1_op.is_core);
+  io_write_never_waits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_op_q.kind == OP_IO_WRITE |-> !s4_dec_q.wait_valid && !s4_dec_q.grant);
+  io_only_in_io_build_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid |-> (Cfg.io_enable != 0) || !s1_op.is_io);
 `endif
 
 endmodule

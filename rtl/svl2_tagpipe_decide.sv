@@ -5,6 +5,7 @@ module svl2_tagpipe_decide #(
     // op in s3
     input svl2_pkg::pipe_kind_e                 kind_i,
     input svl2_pkg::req_op_e                    req_op_i,
+    input logic                                 io_full_i,
     input logic                 [Cfg.cores-1:0] self_i,
     input logic                                 replay_i,
     input logic                                 rsv_i,
@@ -67,7 +68,11 @@ module svl2_tagpipe_decide #(
     output logic [Cfg.cores-1:0] upd_pres_o,
     output logic                 touch_o,
     output logic                 occ_inc_o,
-    output logic                 occ_dec_o
+    output logic                 occ_dec_o,
+
+    // io
+    output logic io_install_o,
+    output logic io_base_o
 );
 
   import svl2_pkg::*;
@@ -81,10 +86,17 @@ module svl2_tagpipe_decide #(
   logic clean_present;
   logic hit_needs_snoop;
   logic wb_from_owner;
+  logic io_read;
+  logic io_write;
+  logic shared_snoop;
 
   // direct grant kind from the others that remain present
   function automatic rsp_op_e grant_kind(logic [Cfg.cores-1:0] remaining);
-    if (clean_present) begin
+    if (io_read) begin
+      return RSP_IO_DATA;
+    end else if (io_write) begin
+      return RSP_COMP;
+    end else if (clean_present) begin
       return RSP_GRANT_E_DATALESS;
     end else if (read_shared && remaining != '0) begin
       return RSP_GRANT_S;
@@ -99,8 +111,11 @@ module svl2_tagpipe_decide #(
   assign locked = lock_hit_i && !(replay_i && lock_idx_i == mshr_i);
   assign parked = lock_hit_i && ((snp_pending_i[lock_idx_i] & self_i) != '0);
   assign read_shared = (req_op_i == REQ_READ_SHARED);
+  assign io_read = (req_op_i == REQ_IO_READ);
+  assign io_write = (req_op_i == REQ_IO_WRITE);
+  assign shared_snoop = read_shared || io_read;
   assign clean_present = (req_op_i == REQ_CLEAN_UNIQUE) && self_present;
-  assign hit_needs_snoop = read_shared ? (way_excl_i && others != '0) : (others != '0);
+  assign hit_needs_snoop = shared_snoop ? (way_excl_i && others != '0) : (others != '0);
   assign wb_from_owner = way_excl_i && (way_pres_i == self_i) && (self_i != '0);
 
   always_comb begin
@@ -121,7 +136,7 @@ module svl2_tagpipe_decide #(
     takeover_o = 1'b0;
     needs_fill_o = 1'b0;
     needs_snoop_o = 1'b0;
-    snoop_op_o = read_shared ? SNP_SHARED : SNP_INV;
+    snoop_op_o = shared_snoop ? SNP_SHARED : SNP_INV;
     snoop_targets_o = '0;
     victim_valid_o = 1'b0;
     done_o = 1'b0;
@@ -136,6 +151,8 @@ module svl2_tagpipe_decide #(
     touch_o = 1'b0;
     occ_inc_o = 1'b0;
     occ_dec_o = 1'b0;
+    io_install_o = 1'b0;
+    io_base_o = 1'b0;
     kind_of_grant = RSP_GRANT_E;
     transaction = 1'b0;
 
@@ -221,7 +238,7 @@ module svl2_tagpipe_decide #(
         occ_inc_o = 1'b1;
         if (rsv_i) begin
           grant_o = 1'b1;
-          kind_of_grant = RSP_GRANT_E;
+          kind_of_grant = grant_kind('0);
         end else begin
           data_kind_o = DATA_WRITE;
           deferred_o  = 1'b1;
@@ -260,27 +277,74 @@ module svl2_tagpipe_decide #(
         rsp_op_o = RSP_CREDIT;
       end
 
+      // The wait pool keeps no line data, so an io write that meets a locked line or a set
+      // with every allowed way pinned is retried, even when credited.
+      OP_IO_WRITE: begin
+        if (locked) begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_RETRY;
+        end else if (hit_i && way_pres_i == '0 && io_full_i) begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_COMP;
+          data_kind_o = DATA_WRITE;
+          upd_en_o = 1'b1;
+          upd_dirty_o = 1'b1;
+          touch_o = 1'b1;
+        end else if ((hit_i || victim_ok_i) && part_ok_i && mshr_free_i &&
+                     (hit_i || io_full_i || token_ok_i)) begin
+          alloc_o = 1'b1;
+          needs_snoop_o = hit_i && way_pres_i != '0;
+          snoop_targets_o = hit_i ? way_pres_i : '0;
+          needs_fill_o = !hit_i && !io_full_i;
+          victim_valid_o = !hit_i && way_valid_i;
+          occ_dec_o = !hit_i && way_valid_i;
+          io_install_o = !hit_i;
+          io_base_o = hit_i && !io_full_i;
+          data_kind_o = io_base_o ? DATA_READ : DATA_NONE;
+          if (!hit_i) begin
+            upd_en_o = 1'b1;
+            upd_valid_o = 1'b0;
+            upd_dirty_o = 1'b0;
+            upd_excl_o = 1'b0;
+            upd_pres_o = '0;
+          end
+        end else begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_RETRY;
+        end
+      end
+
       default: begin
       end
     endcase
+
+    // io write completions leave the line dirty and always write the merged line
+    if (io_write && (kind_i == OP_FILL || kind_i == OP_SNPDONE)) begin
+      upd_dirty_o = 1'b1;
+      if (!rsv_i) begin
+        data_kind_o = DATA_WRITE;
+      end
+    end
 
     // every grant: response, presence, plru touch and the data source
     if (grant_o) begin
       rsp_valid_o = 1'b1;
       rsp_op_o = kind_of_grant;
-      rsp_has_data_o = (kind_of_grant != RSP_GRANT_E_DATALESS);
+      rsp_has_data_o = (kind_of_grant inside {RSP_GRANT_S, RSP_GRANT_E, RSP_IO_DATA});
       touch_o = 1'b1;
       upd_en_o = 1'b1;
       replay_done_o = replay_i && kind_i == OP_REQ;
       done_o = (kind_i != OP_REQ);
-      if (kind_of_grant == RSP_GRANT_S) begin
+      if (io_read || io_write) begin
+        // the io bridge holds no presence bit
+      end else if (kind_of_grant == RSP_GRANT_S) begin
         upd_excl_o = 1'b0;
         upd_pres_o = upd_pres_o | self_i;
       end else begin
         upd_excl_o = 1'b1;
         upd_pres_o = self_i;
       end
-      if (kind_i == OP_FILL || (kind_i == OP_SNPDONE && snp_dirty_i)) begin
+      if (kind_i == OP_FILL || (kind_i == OP_SNPDONE && (snp_dirty_i || io_write))) begin
         data_kind_o = rsp_has_data_o ? DATA_WRITE_FWD : DATA_WRITE;
       end else begin
         data_kind_o = rsp_has_data_o ? DATA_READ : DATA_NONE;

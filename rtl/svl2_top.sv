@@ -150,6 +150,12 @@ module svl2_top
   logic [Cfg.banks-1:0][1:0] bank_ack_core;
   logic [Cfg.banks-1:0][MaxGrantIdBits-1:0] bank_ack_entry;
 
+  // io
+  logic [Cfg.banks-1:0] bank_io_rsp_ok;
+  logic [Cfg.banks-1:0] bank_io_rsp_valid;
+  svl2_rsp_msg_t [Cfg.banks-1:0] bank_io_rsp;
+  logic [Cfg.banks-1:0] bank_io_rsp_pop;
+
   // banks and memory unit
   logic [Cfg.banks-1:0] rd_req_valid;
   logic [Cfg.banks-1:0][MshrBits-1:0] rd_req_mshr;
@@ -280,7 +286,11 @@ module svl2_top
       .bank_snprsp_o          (bank_snprsp),
       .bank_ack_valid_o       (bank_ack_valid),
       .bank_ack_core_o        (bank_ack_core),
-      .bank_ack_entry_o       (bank_ack_entry)
+      .bank_ack_entry_o       (bank_ack_entry),
+      .bank_io_rsp_ok_i       (bank_io_rsp_ok),
+      .bank_io_rsp_valid_i    (bank_io_rsp_valid),
+      .bank_io_rsp_i          (bank_io_rsp),
+      .bank_io_rsp_pop_o      (bank_io_rsp_pop)
   );
 
   for (genvar b = 0; b < Cfg.banks; b++) begin : g_bank
@@ -357,7 +367,11 @@ module svl2_top
         .rsv_part_o        (rsv_part[b]),
         .retry_pending_o   (retry_pending[b]),
         .token_ok_i        (token_ok[b]),
-        .arb_token_ok_i    (arb_token_ok[b])
+        .arb_token_ok_i    (arb_token_ok[b]),
+        .io_rsp_ok_o       (bank_io_rsp_ok[b]),
+        .io_rsp_valid_o    (bank_io_rsp_valid[b]),
+        .io_rsp_o          (bank_io_rsp[b]),
+        .io_rsp_pop_i      (bank_io_rsp_pop[b])
     );
   end
 
