@@ -110,6 +110,12 @@ choice is registered and offered to the bank in the next cycle, so a request spe
 in the port before S1, the first as its flit is written into its queue and the second in the
 arbitration register.
 
+In the io build the io bridge is one more read-class requester of each bank's arbiter, after
+the cores, with the weight PORT_WEIGHT[4]. Its head is eligible when the bank reports
+``io_rsp_ok``, the bridge's own response slot, and its set is free. Like a core's write, it
+sits out the pick while its request is offered, so the bridge enters a bank at most every other
+cycle. Its requests carry the line and the byte strobes of a write.
+
 Responses and snoops leave each bank through per-core queues. For each core the port picks
 between the two banks' heads round-robin, a whole message at a time, and sends one or two beats
 against the core's RSP or SNP credits. RSP leaves through one output register per core. The
@@ -141,7 +147,9 @@ of its core. The pipe keeps a counter of each per core. A grant-entry counter st
 that the operation did not use. ``grant_ok`` and ``rsp_ok`` are the counters' non-zero flags.
 Reservations are never held across a miss. A fill whose requester has no free entry or slot
 goes through with no reservation, installs the line and leaves the grant to a later grant pass.
-Operations that are not for a core (io bridge and maintenance) reserve nothing.
+An operation of the io bridge reserves a response slot from a separate counter of ``rsp_slots``
+and no grant entry, because the bridge holds no presence bit and sends no ACK. Maintenance
+steps reserve nothing.
 
 Stages
 ~~~~~~
@@ -282,6 +290,23 @@ are tabulated in the interface specification, section Request outcomes.
      - WriteBack from the sole exclusive owner writes the data, sets dirty and clears presence
        and exclusive. Any other WriteBack, and any write that misses, is stale. Evict clears
        ``c``'s presence and exclusive bit. Answer COMP and report ``WR_DONE``.
+   * - ``OP_REQ``
+     - ``REQ_IO_READ``
+     - Decided as a ReadShared from a requester with no presence bit. A hit with no exclusive
+       owner answers ``RSP_IO_DATA`` from the RAM and changes no presence. An exclusive owner is
+       snooped with SnpShared, and a miss fills. The io partition allocates the line.
+   * - ``OP_IO_WRITE``
+     - Line locked, or a miss with every allowed way pinned
+     - Answer RETRY, also for a credited resend, whose reservation is then released.
+   * - ``OP_IO_WRITE``
+     - Whole-line write, hit, no core present
+     - Write the line dirty and answer COMP. No MSHR is used.
+   * - ``OP_IO_WRITE``
+     - Any other hit, or a miss with a victim way
+     - Allocate an MSHR that holds the line and strobes. SnpInv goes to every present core. A
+       partial write that hits reads the old line from the RAM into the MSHR, and one that
+       misses fills. A whole-line write that misses needs no fill and takes no token. A miss
+       writes the victim way invalid as ``OP_REQ`` does.
    * - ``OP_FILL``
      - With reservation
      - Install the line in the MSHR's way (valid, clean, the request's partition, the fill's
@@ -308,8 +333,15 @@ are tabulated in the interface specification, section Request outcomes.
      - As section Maintenance sequencer describes.
 
 Every grant writes a grant-table entry, at the lowest free entry of the core, and touches the
-PLRU bits. Requests from the io bridge are decided like core requests with the io rules of the
-interface specification.
+PLRU bits. A grant to the io bridge writes no grant-table entry and leaves presence and
+exclusive as the other cores left them. For an io read it is ``RSP_IO_DATA`` with the line. For
+an io write, ``OP_FILL`` and ``OP_SNPDONE`` write the MSHR's merged line with dirty set, and the
+grant is COMP with no data.
+
+An io write is never placed in the wait pool, because the pool keeps requests without their
+line. The bridge holds the line until COMP, so a retried write is simply sent again when its
+credit comes. The cost is that an io write to a line that stays locked can take several retry
+rounds, where a read would wait in order.
 
 MSHRs
 -----
@@ -318,6 +350,14 @@ Each bank has ``mshrs`` MSHRs. An entry holds the request, its way, the victim r
 presence, dirty, exclusive, partition), the index of its write-back buffer and a line buffer that
 receives the fill beats and the dirty data of request snoops. Free entries are allocated lowest
 first.
+
+An MSHR of an io write holds the bridge's bytes and strobes in its line buffer. Fill beats,
+dirty snoop data and, for a partial hit, the old line read from the RAM two cycles after S4 are
+merged under the strobes, so the written bytes always win and a word keeps the older poison
+unless all its bytes were written. The old line from the RAM is ignored once dirty snoop data
+has arrived, because the snoop data is newer. An io write that installs without a fill moves to
+its completion only after its dirty victim has been read, since the completion overwrites the
+way.
 
 An MSHR locks its request line for its whole life, and its victim line from allocation until
 every victim snoop is answered and the victim's dirty L2 data is in the write-back buffer. The
@@ -491,15 +531,56 @@ its write-backs.
 io bridge
 ---------
 
-In the io build the port unit holds an AXI4 slave bridge. It splits each INCR or WRAP burst into
-line requests, ``REQ_IO_READ`` or ``REQ_IO_WRITE`` with a byte mask, and keeps the write bytes
-and strobes itself. It keeps at most one request per line in the banks and orders data and B
-responses per ID. The bridge is requester 4 in the arbiters and in the credit scheme. Its reads
-are answered with ``RSP_IO_DATA``. A full-line write takes an MSHR only to snoop the present
-cores with SnpInv and installs the line dirty without a fill. A partial write is one transaction
-in one MSHR. The recall with SnpInv, or a fill on a miss, brings the line into the MSHR's line
-buffer, the bridge's bytes are merged there by strobe, and the completion pass writes the merged
-line dirty. The line stays locked from the recall until the merged data is in the L2.
+In the io build ``svl2_port`` holds ``svl2_io_bridge``, an AXI4 slave of 128-bit beats. The
+bridge works on line slots, ``mshrs`` of them. A slot holds one line request (its line, read or
+write, the partition of its last RETRY and whether it is a credited resend) and a line buffer
+with byte strobes. A slot is allocated only for a line that no other slot holds, so at most one
+request per line is in the banks, and the rules for an L1 hold for the bridge.
+
+.. list-table:: io slot states
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - Free
+     - Not in use
+   * - Collect
+     - A write segment is taking W beats into the line buffer
+   * - Ready
+     - Waiting to be latched by its bank's request head
+   * - Sent
+     - In the bank's request head or in the bank
+   * - Retry
+     - Answered RETRY, waiting for a CREDIT for its bank and partition
+   * - Data
+     - Read data has arrived and waits to be returned on R
+
+Reads enter a four-entry AR queue. A splitter walks the head burst one line segment per cycle
+(the run of beats of the burst that falls in one line) and allocates a slot per segment. A WRAP
+burst of 64 bytes or less is one segment. A longer WRAP burst can come back to its first line,
+and that segment waits until the first one has been returned. Each segment goes into an order
+queue, and the returner sends its beats on R in burst order once its slot holds the data,
+through a two-entry output queue. R beats therefore leave in the order in which AR was accepted,
+which the per-ID order allows.
+
+Writes enter a four-entry burst table. W beats are taken for the oldest burst that still has
+beats to come. The first beat in a line allocates a slot in state Collect, each beat writes its
+bytes and strobes, and the segment becomes Ready at its last beat in the line. The table counts
+the segments of each burst and their COMP responses, and B is sent from the oldest burst when
+its last beat is in and every segment has completed. B responses leave in AW order.
+
+Each bank has a request head register that latches a Ready slot, round-robin over the slots,
+and holds it until the arbiter takes it. A fresh request is charged to PORT_PART[4], and a
+credited resend to the partition that its RETRY named. Responses are taken from the bank's io
+response queue at once: ``RSP_IO_DATA`` fills the line buffer, COMP frees a write slot, RETRY
+moves the slot to Retry, and CREDIT moves the lowest retried slot of that bank and partition
+back to Ready with ``credited`` set.
+
+AWLOCK and ARLOCK are ignored, so exclusive accesses complete as normal ones with OKAY. A read
+beat's response is SLVERR when a word holding one of its bytes is poisoned. Assertions at the
+end of the bridge check AXI handshake stability, one slot per line, that every response names a
+slot in the bank, and that every CREDIT finds a retried slot.
 
 Hit latency budget
 ------------------

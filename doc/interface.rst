@@ -1183,7 +1183,9 @@ A request belongs to the partition given by its override when ``part_valid`` is 
 otherwise to PORT_PART of its port (core 0 to 3, io bridge 4). A maintenance operation belongs
 to the partition named in CMO_CTRL. A partition is charged for the MSHR of its transaction, for
 the line that its miss fills (PART_OCC) and for the memory lines of its misses (PART_MISS and
-tokens). A line keeps the partition that allocated it for as long as it stays in the L2, and a
+tokens). An io write of a whole line that misses reads no memory line, so it takes no token and
+is not counted in PART_MISS, although it allocates a line and is charged an MSHR. A partial io
+write that misses is a miss like a read. A line keeps the partition that allocated it for as long as it stays in the L2, and a
 hit from another partition does not change it.
 
 MSHR quotas
@@ -1506,9 +1508,18 @@ completed as normal accesses with OKAY.
        recall until the merged data is in the L2, so no core can take the line in between.
 
 Read data and write responses are returned in order per ID, and responses with different IDs
-may come in any order. R beats of different bursts are not interleaved. A read beat that
-contains a poisoned word returns SLVERR. A B response is sent when every line of the burst is
-in the L2, and it is OKAY. A byte write into a poisoned word leaves the word poisoned.
+may come in any order. R beats of different bursts are not interleaved. A read beat returns
+SLVERR when a 64-bit word that holds one of the beat's bytes is poisoned, and its data is then
+undefined in those words. The other beats of the burst return OKAY. A B response is sent when
+every line of the burst is in the L2, and it is OKAY. A byte write into a poisoned word leaves
+the word poisoned. A beat size above 16 bytes is taken as 16 bytes, and a FIXED burst is taken
+as INCR.
+
+A write beat whose strobes are all low writes nothing, but its line is still requested as a
+partial write. Reads and writes from the slave meet core requests and maintenance steps on a
+line as core requests do, and the order between them is free. The slave gives no order between
+its own reads and writes, as AXI4 requires none. Two bursts of the slave that touch the same
+line are applied to it in the order their addresses were accepted, reads and writes separately.
 
 APB
 ---
