@@ -143,6 +143,27 @@ package svl2_pkg;
       io_enable: 0
   };
 
+  localparam svl2_cfg_t CfgSmallIo = '{
+      cores: 4,
+      banks: 2,
+      sets: 4,
+      ways: 4,
+      mshrs: 4,
+      wbufs: 2,
+      wait_entries: 2,
+      grant_entries: 2,
+      rsp_slots: 1,
+      rd_req_slots: 2,
+      wr_req_slots: 1,
+      snprsp_slots: 1,
+      ack_slots: 2,
+      partitions: 8,
+      pa_bits: 40,
+      failed_wr_entries: 2,
+      scrub_entries: 1,
+      io_enable: 1
+  };
+
   localparam svl2_cfg_t CfgFormal = '{
       cores: 2,
       banks: 1,
