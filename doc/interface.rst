@@ -26,8 +26,8 @@ differs from it only in ``io_enable``. ``CfgDefault`` is ``CfgPnr`` when the mac
 is defined, ``CfgFullIo`` when ``SVL2_IO`` is defined (file list ``rtl/svl2_io.f``) and
 ``CfgFull`` otherwise (``rtl/svl2_cpu.f``). ``CfgPnr`` is the build taken through layout, and the
 layout flow defines ``SVL2_PNR``, which takes precedence over ``SVL2_IO``. ``CfgSmall`` is a
-simulation build small enough to force evictions, races and full pools, and ``CfgFormal`` is the
-size of the formal proofs.
+simulation build small enough to force evictions, races and full pools, and ``CfgSmallIo`` is
+the same build with ``io_enable`` set. ``CfgFormal`` is the size of the formal proofs.
 
 .. list-table:: Configuration fields
    :header-rows: 1
@@ -1506,9 +1506,17 @@ completed as normal accesses with OKAY.
        recall until the merged data is in the L2, so no core can take the line in between.
 
 Read data and write responses are returned in order per ID, and responses with different IDs
-may come in any order. R beats of different bursts are not interleaved. A read beat that
-contains a poisoned word returns SLVERR. A B response is sent when every line of the burst is
-in the L2, and it is OKAY. A byte write into a poisoned word leaves the word poisoned.
+may come in any order. Writes with the same ID take effect in AW order. R beats of different
+bursts are not interleaved. A read beat returns SLVERR when a byte that it transfers lies in a
+poisoned word, and OKAY otherwise. The bytes of a poisoned word carry no meaning, and the other
+bytes of the beat carry their values. A B response is sent when every line of the burst is in
+the L2, and it is OKAY. A write into a poisoned word leaves it poisoned unless the burst writes
+all eight of its bytes.
+
+An io write takes effect in each of its lines at one point between its AW handshake and its B
+response. An io read returns for each line the value that the line held at one point between
+its AR handshake and the R beat that carries the last of its bytes in that line. Between an io
+access and a core access to one line, the order is free within these bounds.
 
 APB
 ---
