@@ -143,7 +143,6 @@ package svl2_pkg;
       io_enable: 0
   };
 
-  // small io build
   localparam svl2_cfg_t CfgSmallIo = '{
       cores: 4,
       banks: 2,
