@@ -584,6 +584,36 @@ module tb_io;
     $display("io write throughput: 256 lines in %0d cycles, %.3f lines per cycle", cycle - start,
              256.0 / real'(cycle - start));
 
+    // lines that are in neither the l2 nor the record of writes: reads fill from memory, and
+    // whole-line writes allocate without a fill
+    start = cycle;
+    read_beats_seen = 0;
+    for (int i = 0; i < 64; i++) begin
+      automatic burst_t b;
+      b.id   = 4'(i);
+      b.wrap = 0;
+      b.size = 4;
+      b.len  = 15;
+      b.addr = 64'h10_0000 + 256 * longint'(i);
+      push_read(b);
+    end
+    wait_idle(50000);
+    $display("io read miss throughput: %0d beats in %0d cycles, %.3f lines per cycle",
+             read_beats_seen, cycle - start, real'(read_beats_seen) / 4.0 / real'(cycle - start));
+    start = cycle;
+    for (int i = 0; i < 64; i++) begin
+      automatic burst_t b;
+      b.id   = 4'(i);
+      b.wrap = 0;
+      b.size = 4;
+      b.len  = 15;
+      b.addr = 64'h20_0000 + 256 * longint'(i);
+      push_write(b);
+    end
+    wait_idle(50000);
+    $display("io write miss throughput: 256 lines in %0d cycles, %.3f lines per cycle",
+             cycle - start, 256.0 / real'(cycle - start));
+
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
