@@ -5,4 +5,6 @@ package svl2_tb_pkg;
   `include "svl2_tb_ref.svh"
   `include "svl2_tb_l1.svh"
   `include "svl2_tb_axi_mem.svh"
+  `include "svl2_tb_io_ref.svh"
+  `include "svl2_tb_io_master.svh"
 endpackage

@@ -1,3 +1,5 @@
+typedef class svl2_tb_io_ref;
+
 class svl2_tb_memory;
   line_data_t image[line_addr_t];
 
@@ -55,6 +57,7 @@ class svl2_tb_ref;
   bit quiet_maintenance;
   svl2_tb_memory memory;
   svl2_tb_line lines[line_addr_t];
+  svl2_tb_io_ref io;
 
   // partition accounting
   part_id_t port_part[MaxCores];
@@ -209,6 +212,7 @@ class svl2_tb_ref;
   function void check_data(int core, line_addr_t line, line_data_t data, line_poison_t poison,
                            string what);
     svl2_tb_line rec = get(line);
+    if (io != null) io.resolve(line, data, poison, 1);
     if (rec.unknown) begin
       // the failed-write entry was lost, so either outcome is allowed once
       rec.unknown = 0;
@@ -407,6 +411,7 @@ class svl2_tb_ref;
       if (snp.op == SNP_SHARED && rec.pending_op[c] == REQ_READ_SHARED) reason = 1;
       if (snp.op == SNP_INV && rec.pending_op[c] != REQ_READ_SHARED) reason = 1;
     end
+    if (io != null && io.snoop_reason(snp.line, snp.op)) reason = 1;
     if (!reason) fail($sformatf("%s %s without a request from another core that needs it", what,
                                 where(core, snp.line)));
   endfunction
@@ -487,6 +492,11 @@ class svl2_tb_ref;
       rec.filled_for[c] = 1;
       found++;
     end
+    if (io != null && io.fill_reason(line)) begin
+      if (found > 0 && io.part != part) mixed = 1;
+      part = io.part;
+      found++;
+    end
 
     // a line read again left the L2 without a back-invalidation
     if (alloc_part.exists(line)) begin
@@ -540,6 +550,7 @@ class svl2_tb_ref;
     svl2_tb_line rec = get(line);
     bit failed;
     count("mem_writes");
+    if (io != null) io.resolve(line, data, '0, 0);
     trace(line, $sformatf("memory write, resp %0d, golden poison %02h", resp, rec.poison));
     for (int c = 0; c < cores; c++) begin
       if (rec.state[c] != L1_I) begin

@@ -1913,7 +1913,11 @@ task automatic run_test(string name);
     "quota": test_quota();
     "reg_traffic": test_reg_traffic();
     "reset_regs": test_reset_regs();
-    default: model.fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_io_test(name, found);
+      if (!found) model.fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
 
@@ -1954,7 +1958,7 @@ task automatic end_checks();
                            model.miss_count[p]));
     end
     apb_read(RegPartRetry + 12'(4 * p), value);
-    if (value != 32'(model.retry_count[p])) begin
+    if (value != 32'(model.retry_count[p]) && !io_retries_hidden(p, value)) begin
       model.fail($sformatf("PART_RETRY[%0d] reads %0d, the model counts %0d", p, value,
                            model.retry_count[p]));
     end

@@ -95,7 +95,27 @@ module svl2_tb_top;
   logic m_axi_rvalid;
   logic m_axi_rready;
 
-  // io slave, idle
+  // io slave
+  logic [3:0] s_axi_awid;
+  logic [39:0] s_axi_awaddr;
+  logic [7:0] s_axi_awlen;
+  logic [2:0] s_axi_awsize;
+  logic [1:0] s_axi_awburst;
+  logic s_axi_awlock;
+  logic s_axi_awvalid;
+  logic [127:0] s_axi_wdata;
+  logic [15:0] s_axi_wstrb;
+  logic s_axi_wlast;
+  logic s_axi_wvalid;
+  logic s_axi_bready;
+  logic [3:0] s_axi_arid;
+  logic [39:0] s_axi_araddr;
+  logic [7:0] s_axi_arlen;
+  logic [2:0] s_axi_arsize;
+  logic [1:0] s_axi_arburst;
+  logic s_axi_arlock;
+  logic s_axi_arvalid;
+  logic s_axi_rready;
   logic s_axi_awready;
   logic s_axi_wready;
   logic [3:0] s_axi_bid;
@@ -173,37 +193,37 @@ module svl2_tb_top;
       .m_axi_rlast_i(m_axi_rlast),
       .m_axi_rvalid_i(m_axi_rvalid),
       .m_axi_rready_o(m_axi_rready),
-      .s_axi_awid_i('0),
-      .s_axi_awaddr_i('0),
-      .s_axi_awlen_i('0),
-      .s_axi_awsize_i('0),
-      .s_axi_awburst_i('0),
-      .s_axi_awlock_i(1'b0),
-      .s_axi_awvalid_i(1'b0),
+      .s_axi_awid_i(s_axi_awid),
+      .s_axi_awaddr_i(s_axi_awaddr),
+      .s_axi_awlen_i(s_axi_awlen),
+      .s_axi_awsize_i(s_axi_awsize),
+      .s_axi_awburst_i(s_axi_awburst),
+      .s_axi_awlock_i(s_axi_awlock),
+      .s_axi_awvalid_i(s_axi_awvalid),
       .s_axi_awready_o(s_axi_awready),
-      .s_axi_wdata_i('0),
-      .s_axi_wstrb_i('0),
-      .s_axi_wlast_i(1'b0),
-      .s_axi_wvalid_i(1'b0),
+      .s_axi_wdata_i(s_axi_wdata),
+      .s_axi_wstrb_i(s_axi_wstrb),
+      .s_axi_wlast_i(s_axi_wlast),
+      .s_axi_wvalid_i(s_axi_wvalid),
       .s_axi_wready_o(s_axi_wready),
       .s_axi_bid_o(s_axi_bid),
       .s_axi_bresp_o(s_axi_bresp),
       .s_axi_bvalid_o(s_axi_bvalid),
-      .s_axi_bready_i(1'b1),
-      .s_axi_arid_i('0),
-      .s_axi_araddr_i('0),
-      .s_axi_arlen_i('0),
-      .s_axi_arsize_i('0),
-      .s_axi_arburst_i('0),
-      .s_axi_arlock_i(1'b0),
-      .s_axi_arvalid_i(1'b0),
+      .s_axi_bready_i(s_axi_bready),
+      .s_axi_arid_i(s_axi_arid),
+      .s_axi_araddr_i(s_axi_araddr),
+      .s_axi_arlen_i(s_axi_arlen),
+      .s_axi_arsize_i(s_axi_arsize),
+      .s_axi_arburst_i(s_axi_arburst),
+      .s_axi_arlock_i(s_axi_arlock),
+      .s_axi_arvalid_i(s_axi_arvalid),
       .s_axi_arready_o(s_axi_arready),
       .s_axi_rid_o(s_axi_rid),
       .s_axi_rdata_o(s_axi_rdata),
       .s_axi_rresp_o(s_axi_rresp),
       .s_axi_rlast_o(s_axi_rlast),
       .s_axi_rvalid_o(s_axi_rvalid),
-      .s_axi_rready_i(1'b1),
+      .s_axi_rready_i(s_axi_rready),
       .apb_psel_i(apb_psel),
       .apb_penable_i(apb_penable),
       .apb_pwrite_i(apb_pwrite),
@@ -220,6 +240,8 @@ module svl2_tb_top;
   svl2_tb_ref model;
   svl2_tb_l1 l1[Cores];
   svl2_tb_axi_mem mem;
+  svl2_tb_io_ref io_model;
+  svl2_tb_io_master io_master;
   bit models_ready;
   longint cycle;
   longint last_activity;
@@ -243,12 +265,13 @@ module svl2_tb_top;
 
   function automatic bit all_idle();
     for (int c = 0; c < Cores; c++) if (!l1[c].idle()) return 0;
-    return mem.idle();
+    return mem.idle() && io_master.idle();
   endfunction
 
   function automatic void dump_state();
     for (int c = 0; c < Cores; c++) $display("  %s", l1[c].describe());
     $display("  %s", mem.describe());
+    $display("  %s", io_master.describe());
   endfunction
 
   // nothing leaves the block while it is in reset
@@ -274,7 +297,7 @@ module svl2_tb_top;
       cycle++;
       model.now = cycle;
       mem.now = cycle;
-      check_io_idle();
+      if (!Cfg.io_enable) check_io_idle();
       if (irq_expected_low && irq) model.fail("irq_o raised with IRQ_ENABLE clear");
       if (!rst_n) begin
         check_reset_outputs();
@@ -284,6 +307,7 @@ module svl2_tb_top;
         end
         mem.reset();
         model.reset();
+        io_reset();
         core_req_valid <= '0;
         core_req <= '0;
         core_rsp_credit <= '0;
@@ -351,11 +375,12 @@ module svl2_tb_top;
         m_axi_bvalid <= mem.out_bvalid;
         m_axi_bid <= mem.out_bid;
         m_axi_bresp <= mem.out_bresp;
+        io_tick();
 
         // progress watchdog
         if (core_req_valid != '0 || core_rsp_valid != '0 || core_snp_valid != '0 ||
             core_snprsp_valid != '0 || core_ack_valid != '0 || m_axi_arvalid || m_axi_rvalid ||
-            m_axi_awvalid || m_axi_wvalid || m_axi_bvalid) begin
+            m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || io_active()) begin
           last_activity = cycle;
         end
         if (!abort && cycle - last_activity > quiet_limit && !all_idle()) begin
@@ -489,7 +514,9 @@ module svl2_tb_top;
     if (!condition) model.fail(what);
   endtask
 
+  `include "svl2_tb_io_glue.svh"
   `include "svl2_tb_tests.svh"
+  `include "svl2_tb_io_tests.svh"
 
   initial begin
     int seed;
@@ -498,6 +525,9 @@ module svl2_tb_top;
     model.set_mshrs(Cfg.mshrs);
     for (int c = 0; c < Cores; c++) l1[c] = new(c, Cfg, model);
     mem = new(Cfg.banks, model, memory);
+    io_model = new(model);
+    model.io = io_model;
+    io_master = new(model, io_model, Cfg.sets);
     seed = arg_int("seed", 1);
     quiet_limit = arg_int("quiet", 3000);
     model.max_errors = arg_int("max_errors", 20);
@@ -506,6 +536,7 @@ module svl2_tb_top;
     model.trace_on = $value$plusargs("trace_line=%h", model.trace_line);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     configure_models();
+    io_configure();
     $display("svl2_tb_top: test %s seed %0d cores %0d sets %0d ways %0d mshrs %0d", test_name,
              seed, Cores, Cfg.sets, Cfg.ways, Cfg.mshrs);
     models_ready = 1;
@@ -530,6 +561,7 @@ module svl2_tb_top;
     m_axi_bvalid = 1'b0;
     m_axi_bid = '0;
     m_axi_bresp = '0;
+    io_drive();
 
     // the first assertion comes before the first clock edge, so that it is a real edge
     #0.2;

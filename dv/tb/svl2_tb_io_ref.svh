@@ -1,0 +1,265 @@
+// the bytes that one write burst puts into one line
+class svl2_tb_io_write;
+  int burst;
+  line_addr_t line;
+  logic [LineBytes-1:0] mask;
+  line_data_t data;
+  bit grants_seen;
+endclass
+
+class svl2_tb_io_version;
+  line_data_t data;
+  line_poison_t poison;
+  bit unknown;
+endclass
+
+// what one read burst returned for one line, and the golden values the line had meanwhile
+class svl2_tb_io_read_line;
+  int burst;
+  line_addr_t line;
+  svl2_tb_io_version versions[$];
+  logic [LineBytes-1:0] beat_masks[$];
+  logic [1:0] beat_resps[$];
+  logic [LineBytes-1:0] seen;
+  line_data_t data;
+endclass
+
+// An io write takes effect at one point between its AW handshake and its B response. The model
+// applies it at the first grant or memory write of the line that shows the written bytes, or
+// at the B response, whichever comes first. Writes to one line from one ID are applied in AW
+// order. An io read may return any value that the line held between its AR handshake and the
+// beat that returns the last of its bytes in the line.
+class svl2_tb_io_ref;
+  svl2_tb_ref model;
+  part_id_t part;
+  svl2_tb_io_write writes[line_addr_t][$];
+  svl2_tb_io_read_line watched[$];
+  int reads_open[line_addr_t];
+
+  function new(svl2_tb_ref ref_model);
+    model = ref_model;
+    part = '0;
+  endfunction
+
+  function void reset();
+    writes.delete();
+    watched.delete();
+    reads_open.delete();
+    part = '0;
+  endfunction
+
+  function svl2_tb_io_version snapshot(line_addr_t line);
+    svl2_tb_line rec = model.get(line);
+    svl2_tb_io_version v = new();
+    v.data = rec.data;
+    v.poison = rec.poison;
+    v.unknown = rec.unknown;
+    return v;
+  endfunction
+
+  function bit same_version(svl2_tb_io_version a, svl2_tb_io_version b);
+    return a.data === b.data && a.poison === b.poison && a.unknown == b.unknown;
+  endfunction
+
+  // data of poisoned words carries no meaning
+  function bit line_matches(line_data_t data, line_poison_t poison, line_data_t want_data,
+                            line_poison_t want_poison, bit poison_known);
+    if (poison_known && poison !== want_poison) return 0;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      if (!want_poison[w] && data[w*64+:64] !== want_data[w*64+:64]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void apply(svl2_tb_io_write w, ref line_data_t data, ref line_poison_t poison);
+    for (int b = 0; b < LineBytes; b++) begin
+      if (w.mask[b]) data[b*8+:8] = w.data[b*8+:8];
+    end
+    for (int k = 0; k < WordsPerLine; k++) begin
+      if (w.mask[k*8+:8] == 8'hff) poison[k] = 1'b0;
+    end
+  endfunction
+
+  // writes
+
+  function svl2_tb_io_write write_start(int burst, line_addr_t line, logic [LineBytes-1:0] mask,
+                                        line_data_t data);
+    svl2_tb_io_write w = new();
+    w.burst = burst;
+    w.line = line;
+    w.mask = mask;
+    w.data = data;
+    writes[line].push_back(w);
+    for (int c = 0; c < model.cores; c++) begin
+      if (model.get(line).state[c] == L1_M) model.count("io_write_meets_modified");
+      if (model.get(line).presence[c] == PRES_LEAVING) model.count("io_write_meets_writeback");
+    end
+    model.trace(line, $sformatf("io write %0d accepted, strobes %016h", burst, mask));
+    return w;
+  endfunction
+
+  function bit write_pending(line_addr_t line);
+    return writes.exists(line) && writes[line].size() != 0;
+  endfunction
+
+  function bit partial_pending(line_addr_t line);
+    if (!write_pending(line)) return 0;
+    foreach (writes[line][i]) if (writes[line][i].mask != '1) return 1;
+    return 0;
+  endfunction
+
+  // apply the oldest n pending writes of the line
+  function void commit(line_addr_t line, int n, string how);
+    svl2_tb_line rec = model.get(line);
+    for (int i = 0; i < n; i++) begin
+      svl2_tb_io_write w = writes[line].pop_front();
+      if (!w.grants_seen) begin
+        for (int c = 0; c < model.cores; c++) begin
+          if (rec.state[c] != L1_I) begin
+            model.fail($sformatf("io write %0d of line 0x%09h completed while core %0d holds %s",
+                                 w.burst, line, c, state_name(rec.state[c])));
+          end
+        end
+      end
+      apply(w, rec.data, rec.poison);
+      if (w.mask == '1) rec.unknown = 0;
+      model.count(w.mask == '1 ? "io_full_line_writes" : "io_partial_line_writes");
+      model.trace(line, $sformatf("io write %0d applied at %s, poison %02h", w.burst, how,
+                                  rec.poison));
+    end
+    if (writes[line].size() == 0) writes.delete(line);
+  endfunction
+
+  function void write_done(svl2_tb_io_write w);
+    int n = 0;
+    if (!write_pending(w.line)) return;
+    foreach (writes[w.line][i]) begin
+      if (writes[w.line][i] == w) n = i + 1;
+    end
+    if (n != 0) commit(w.line, n, "B");
+  endfunction
+
+  // a grant or memory write of a line with io writes pending shows whether they took effect;
+  // W carries no poison, so a memory write is compared on the words that the model holds good
+  function void resolve(line_addr_t line, line_data_t data, line_poison_t poison, bit grant);
+    svl2_tb_line rec;
+    line_data_t want_data;
+    line_poison_t want_poison;
+    if (!write_pending(line)) return;
+    rec = model.get(line);
+    if (grant) foreach (writes[line][i]) writes[line][i].grants_seen = 1;
+    if (rec.unknown || line_matches(data, poison, rec.data, rec.poison, grant)) return;
+    want_data = rec.data;
+    want_poison = rec.poison;
+    foreach (writes[line][i]) begin
+      apply(writes[line][i], want_data, want_poison);
+      if (line_matches(data, poison, want_data, want_poison, grant)) begin
+        commit(line, i + 1, grant ? "a grant" : "a memory write");
+        return;
+      end
+    end
+  endfunction
+
+  // reads
+
+  function svl2_tb_io_read_line read_start(int burst, line_addr_t line);
+    svl2_tb_io_read_line r = new();
+    r.burst = burst;
+    r.line = line;
+    r.seen = '0;
+    r.data = '0;
+    r.versions.push_back(snapshot(line));
+    watched.push_back(r);
+    if (reads_open.exists(line)) reads_open[line]++;
+    else reads_open[line] = 1;
+    return r;
+  endfunction
+
+  function void read_beat(svl2_tb_io_read_line r, logic [LineBytes-1:0] mask, line_data_t data,
+                          logic [1:0] resp);
+    for (int b = 0; b < LineBytes; b++) begin
+      if (mask[b]) r.data[b*8+:8] = data[b*8+:8];
+    end
+    r.seen |= mask;
+    r.beat_masks.push_back(mask);
+    r.beat_resps.push_back(resp);
+  endfunction
+
+  function bit read_fits(svl2_tb_io_read_line r, svl2_tb_io_version v);
+    logic [LineBytes-1:0] poisoned;
+    if (v.unknown) return 1;
+    for (int k = 0; k < WordsPerLine; k++) poisoned[k*8+:8] = {8{v.poison[k]}};
+    foreach (r.beat_masks[i]) begin
+      bit error = (r.beat_masks[i] & poisoned) != '0;
+      if (r.beat_resps[i] != (error ? 2'b10 : 2'b00)) return 0;
+    end
+    for (int b = 0; b < LineBytes; b++) begin
+      if (r.seen[b] && !poisoned[b] && r.data[b*8+:8] !== v.data[b*8+:8]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void read_done(svl2_tb_io_read_line r);
+    bit fits = 0;
+    bit reported = 0;
+    svl2_tb_io_version last;
+    logic [LineBytes-1:0] poisoned;
+    foreach (r.versions[i]) if (read_fits(r, r.versions[i])) fits = 1;
+    model.count("io_read_lines");
+    if (!fits) begin
+      last = r.versions[r.versions.size()-1];
+      for (int k = 0; k < WordsPerLine; k++) poisoned[k*8+:8] = {8{last.poison[k]}};
+      for (int i = 0; i < r.beat_masks.size() && !reported; i++) begin
+        bit error = (r.beat_masks[i] & poisoned) != '0;
+        if (r.beat_resps[i] != (error ? 2'b10 : 2'b00)) begin
+          model.fail($sformatf("io read %0d line 0x%09h beat %0d: RRESP %0d, %s %0d %s %02h",
+                               r.burst, r.line, i, r.beat_resps[i], "expected", error ? 2 : 0,
+                               "for poison", last.poison));
+          reported = 1;
+        end
+      end
+      for (int b = 0; b < LineBytes && !reported; b++) begin
+        if (r.seen[b] && !poisoned[b] && r.data[b*8+:8] !== last.data[b*8+:8]) begin
+          model.fail($sformatf("io read %0d line 0x%09h byte %0d: %02h, expected %02h %s %0d",
+                               r.burst, r.line, b, r.data[b*8+:8], last.data[b*8+:8],
+                               "of golden values", r.versions.size()));
+          reported = 1;
+        end
+      end
+      if (!reported) begin
+        model.fail($sformatf("io read %0d line 0x%09h fits none of its %0d golden values",
+                             r.burst, r.line, r.versions.size()));
+      end
+    end
+    foreach (watched[i]) begin
+      if (watched[i] == r) begin
+        watched.delete(i);
+        break;
+      end
+    end
+    if (reads_open.exists(r.line)) begin
+      reads_open[r.line]--;
+      if (reads_open[r.line] == 0) reads_open.delete(r.line);
+    end
+  endfunction
+
+  // record every golden value a watched line takes
+  function void poll();
+    foreach (watched[i]) begin
+      svl2_tb_io_read_line r = watched[i];
+      svl2_tb_io_version v = snapshot(r.line);
+      if (!same_version(v, r.versions[r.versions.size()-1])) r.versions.push_back(v);
+    end
+  endfunction
+
+  // hooks of the core reference model
+
+  function bit snoop_reason(line_addr_t line, snp_op_e op);
+    if (op == SNP_SHARED) return reads_open.exists(line);
+    return write_pending(line);
+  endfunction
+
+  function bit fill_reason(line_addr_t line);
+    return reads_open.exists(line) || partial_pending(line);
+  endfunction
+endclass
