@@ -1183,7 +1183,9 @@ A request belongs to the partition given by its override when ``part_valid`` is 
 otherwise to PORT_PART of its port (core 0 to 3, io bridge 4). A maintenance operation belongs
 to the partition named in CMO_CTRL. A partition is charged for the MSHR of its transaction, for
 the line that its miss fills (PART_OCC) and for the memory lines of its misses (PART_MISS and
-tokens). A line keeps the partition that allocated it for as long as it stays in the L2, and a
+tokens). An io write of a whole line that misses reads no memory line, so it takes no token and
+is not counted in PART_MISS, although it allocates a line and is charged an MSHR. A partial io
+write that misses is a miss like a read. A line keeps the partition that allocated it for as long as it stays in the L2, and a
 hit from another partition does not change it.
 
 MSHR quotas
@@ -1511,7 +1513,8 @@ bursts are not interleaved. A read beat returns SLVERR when a byte that it trans
 poisoned word, and OKAY otherwise. The bytes of a poisoned word carry no meaning, and the other
 bytes of the beat carry their values. A B response is sent when every line of the burst is in
 the L2, and it is OKAY. A write into a poisoned word leaves it poisoned unless the burst writes
-all eight of its bytes.
+all eight of its bytes. A beat size above 16 bytes is taken as 16 bytes, a FIXED burst is taken
+as INCR, and a beat whose strobes are all low writes nothing.
 
 An io write takes effect in each of its lines at one point between its AW handshake and its B
 response. An io read returns for each line the value that the line held at one point between
