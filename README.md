@@ -50,7 +50,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make ci` | lint, elab, unit tests, planted faults and top-level tests; `.ci/run` runs the same steps |
 | `make lint` | Verilator -Wall and slang on the cpu and io builds |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit and credit units |
+| `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit and credit units, and a bring-up test of the io slave with idle cores |
 | `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt`, ending in `N passed, N failed` |
 | `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
@@ -75,7 +75,7 @@ planted-fault runs and the top-level tests.
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
 | APB register file, counters, error status and interrupt | built except the maintenance registers |
 | cache maintenance operations | not built |
-| io build with the 128-bit I/O-coherent AXI4 slave | not built |
+| io build with the 128-bit I/O-coherent AXI4 slave | built, bring-up test in `make unit` |
 
 ## Measured results
 
@@ -91,6 +91,10 @@ planted-fault runs and the top-level tests.
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.371 | `make test`, stream_retry_full |
+| io reads of whole lines that hit, 16-beat INCR bursts | | 0.247 lines per cycle (the slave's limit is 0.25) | `make unit-io`, full build |
+| io writes of whole lines that hit | | 0.247 lines per cycle | `make unit-io`, full build |
+| io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
+| io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
 | full build, standard cells and macros | | 550,838 cells, 192 macros | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -895 ps | `make synth` |
 | pnr build, standard cells | under 40,000 for a whole-block layout | 214,154 | `make synth SYN_BUILD=pnr` |
@@ -105,7 +109,8 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | item | reason |
 |---|---|
 | cache maintenance operations | not built; CMO_CTRL, CMO_ADDR_LO, CMO_ADDR_HI and CMO_STATUS answer PSLVERR, so reset_regs_small and reset_regs_full fail and are listed as known |
-| io build | the io slave bridge is not built; its ports hold ready low and `make test VARIANT=io` fails because no io test exists |
+| io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
+| io writes on locked lines | an io write that meets a locked line is answered RETRY and sent again on its credit instead of waiting in order in the wait pool, because the pool keeps no line data; a line that stays locked can cost it several retry rounds |
 | isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream |
 | fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
 | stream_dirty_full | 0.444 lines per cycle against 0.5; the MSHR lifetime of about 72 cycles at 50 cycles of memory latency limits a clean stream to the same figure |
