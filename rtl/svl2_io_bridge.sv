@@ -91,11 +91,12 @@ module svl2_io_bridge
     logic [7:0]             wrap_mask;
   } burst_t;
 
-  // one line's run of read beats, in burst order
+  // one line's run of read beats, in burst order; keep holds the slot for a later segment
   typedef struct packed {
     slot_t              slot;
     offset_t            offset;
     logic [SegBits-1:0] beats;
+    logic               keep;
     logic               last;
   } segment_t;
 
@@ -150,6 +151,11 @@ module svl2_io_bridge
 
   // the bank is the low line address bit
   /* verilator lint_off UNUSEDSIGNAL */
+  // a wrap of more than one line that starts inside a line comes back to that line at its end
+  function automatic logic revisits(burst_t burst);
+    return burst.wrap && burst.wrap_mask >= 8'(LineBytes) && burst.addr[5:0] != '0;
+  endfunction
+
   function automatic logic [BankBits-1:0] bank_of(line_addr_t line);
     return (Banks > 1) ? BankBits'(line) : '0;
   endfunction
@@ -257,6 +263,10 @@ module svl2_io_bridge
   logic ret_full;
   logic order_full;
   segment_t order_in;
+  slot_t split_first_q;
+  logic split_back;
+  logic rd_reuse;
+  logic split_step;
 
   assign split_addr = split_active_q ? split_addr_q : split_burst.addr;
   assign split_left = split_active_q ? split_left_q : LeftBits'({1'b0, split_burst.len} + 9'd1);
@@ -282,12 +292,20 @@ module svl2_io_bridge
     end
   end
 
-  assign rd_alloc_want = !ar_empty && (split_active_q || !ret_full) && !order_full;
+  // the last segment of a burst that comes back to its first line reads the first slot again,
+  // so the line's bytes all come from one read
+  assign split_back = split_active_q && revisits(
+      split_burst
+  ) && (split_addr[MaxPaBits-1:LineOffsetBits] == split_burst.addr[MaxPaBits-1:LineOffsetBits]);
+  assign rd_reuse = !ar_empty && split_back && !order_full;
+  assign rd_alloc_want = !ar_empty && !split_back && (split_active_q || !ret_full) && !order_full;
   assign rd_alloc_line = split_addr[MaxPaBits-1:LineOffsetBits];
-  assign ar_pop = rd_alloc && seg_last;
-  assign order_in.slot = free_slot;
+  assign split_step = rd_alloc || rd_reuse;
+  assign ar_pop = split_step && seg_last;
+  assign order_in.slot = rd_reuse ? split_first_q : free_slot;
   assign order_in.offset = split_addr[5:0];
   assign order_in.beats = seg_beats;
+  assign order_in.keep = !split_active_q && revisits(split_burst);
   assign order_in.last = seg_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,10 +313,14 @@ module svl2_io_bridge
       split_active_q <= 1'b0;
       split_addr_q   <= '0;
       split_left_q   <= '0;
-    end else if (rd_alloc) begin
+      split_first_q  <= '0;
+    end else if (split_step) begin
       split_active_q <= !seg_last;
       split_addr_q   <= seg_next;
       split_left_q   <= split_left - LeftBits'(seg_beats);
+      if (!split_active_q) begin
+        split_first_q <= free_slot;
+      end
     end
   end
 
@@ -334,7 +356,7 @@ module svl2_io_bridge
   ) u_order_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (rd_alloc),
+      .push_i (split_step),
       .data_i (order_in),
       .pop_i  (order_pop),
       .data_o (order_head),
@@ -467,6 +489,10 @@ module svl2_io_bridge
   slot_t w_seg_slot_q;
   logic w_have_burst;
   logic w_need_slot;
+  logic w_back;
+  logic w_park;
+  logic w_park_valid_q;
+  slot_t w_park_slot_q;
   logic w_take;
   logic w_seg_close;
   slot_t w_slot;
@@ -477,14 +503,34 @@ module svl2_io_bridge
   assign w_have_burst = wb_valid_q[wb_w_q] && !wb_last_q[wb_w_q];
   assign w_addr = w_started_q ? w_addr_q : w_burst.addr;
   assign w_next = next_beat(w_addr, w_burst.size, w_burst.wrap, w_burst.wrap_mask);
-  assign w_need_slot = !w_seg_open_q;
+  assign w_back = w_park_valid_q &&
+      (w_addr[MaxPaBits-1:LineOffsetBits] == w_burst.addr[MaxPaBits-1:LineOffsetBits]);
+  assign w_need_slot = !w_seg_open_q && !w_back;
   assign wr_alloc_want = init_done_i && w_have_burst && s_axi_wvalid_i && w_need_slot;
   assign wr_alloc_line = w_addr[MaxPaBits-1:LineOffsetBits];
-  assign s_axi_wready_o = init_done_i && w_have_burst && (w_seg_open_q || wr_alloc);
+  assign s_axi_wready_o = init_done_i && w_have_burst && (!w_need_slot || wr_alloc);
   assign w_take = s_axi_wvalid_i && s_axi_wready_o;
-  assign w_slot = w_seg_open_q ? w_seg_slot_q : free_slot;
+  assign w_slot = w_seg_open_q ? w_seg_slot_q : (w_back ? w_park_slot_q : free_slot);
   assign w_seg_close = w_take && (s_axi_wlast_i ||
       (w_next[MaxPaBits-1:LineOffsetBits] != w_addr[MaxPaBits-1:LineOffsetBits]));
+
+  // the first line of a burst that comes back to it stays in Collect until the burst ends, so
+  // the line is written by one request
+  assign w_park = w_seg_close && !s_axi_wlast_i && revisits(
+      w_burst
+  ) && (w_addr[MaxPaBits-1:LineOffsetBits] == w_burst.addr[MaxPaBits-1:LineOffsetBits]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_park_valid_q <= 1'b0;
+      w_park_slot_q  <= '0;
+    end else if (w_park) begin
+      w_park_valid_q <= 1'b1;
+      w_park_slot_q  <= w_slot;
+    end else if (w_take && w_back && !w_seg_open_q) begin
+      w_park_valid_q <= 1'b0;
+    end
+  end
   assign w_strb = s_axi_wstrb_i & beat_lanes(w_addr[LaneBits-1:0], w_burst.size);
   assign w_quarter = w_addr[LineOffsetBits-1:LaneBits];
 
@@ -667,7 +713,7 @@ module svl2_io_bridge
         slot_line_q[free_slot] <= wr_alloc_line;
         slot_burst_q[free_slot] <= wb_w_q;
       end
-      if (w_seg_close) begin
+      if (w_seg_close && !w_park) begin
         slot_state_q[w_slot] <= SlotReady;
       end
       for (int unsigned b = 0; b < Banks; b++) begin
@@ -690,7 +736,7 @@ module svl2_io_bridge
           endcase
         end
       end
-      if (order_pop) begin
+      if (order_pop && !order_head.keep) begin
         slot_state_q[order_head.slot] <= SlotFree;
       end
     end
@@ -757,6 +803,12 @@ module svl2_io_bridge
       end
     end
   end
+  revisit_read_slot_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_reuse |-> slot_state_q[split_first_q] != SlotFree);
+  revisit_write_slot_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_park_valid_q |-> slot_state_q[w_park_slot_q] == SlotCollect);
   one_slot_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_twice);
 
