@@ -95,7 +95,13 @@ module svl2_bank
     output logic           cmo_step_ready_o,
     output logic           cmo_rsp_valid_o,
     output svl2_cmo_rsp_t  cmo_rsp_o,
-    output logic           cmo_active_o
+    output logic           cmo_active_o,
+
+    // io
+    output logic          io_rsp_ok_o,
+    output logic          io_rsp_valid_o,
+    output svl2_rsp_msg_t io_rsp_o,
+    input  logic          io_rsp_pop_i
 );
 
   // tag pipe and mshr unit
@@ -176,6 +182,10 @@ module svl2_bank
   // maintenance
   logic [Cfg.mshrs-1:0] victim_keep;
   logic [Cfg.mshrs-1:0] victim_cmo;
+  // io
+  logic io_base_valid;
+  logic [MaxMshrIdBits-1:0] io_base_mshr;
+  svl2_line_t io_base_line;
 
   // register file views
   logic [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways;
@@ -263,7 +273,9 @@ module svl2_bank
       .cmo_step_i        (cmo_step_i),
       .cmo_step_ready_o  (cmo_step_ready_o),
       .cmo_rsp_valid_o   (cmo_rsp_valid_o),
-      .cmo_rsp_o         (cmo_rsp_o)
+      .cmo_rsp_o         (cmo_rsp_o),
+      .io_rsp_ok_o       (io_rsp_ok_o),
+      .io_rsp_pop_i      (io_rsp_pop_i)
   );
 
   svl2_credit #(
@@ -292,7 +304,8 @@ module svl2_bank
       .rsv_wait_count_o (rsv_wait_count),
       .pending_o        (retry_pending),
       .gate_o           (retry_gate),
-      .wait_hold_o      (wait_hold)
+      .wait_hold_o      (wait_hold),
+      .io_rsp_ok_i      (io_rsp_ok_o)
   );
 
   // a partition's charge for an mshr ends when the entry becomes free
@@ -388,7 +401,11 @@ module svl2_bank
       .wbuf_done_dirty_o     (wbuf_done_dirty_o),
       .victim_keep_o         (victim_keep),
       .victim_cmo_o          (victim_cmo),
-      .cmo_active_o          (cmo_active_o)
+      .cmo_active_o          (cmo_active_o),
+      .io_rsp_ok_i           (io_rsp_ok_o),
+      .io_base_valid_i       (io_base_valid),
+      .io_base_mshr_i        (io_base_mshr[MshrBits-1:0]),
+      .io_base_line_i        (io_base_line)
   );
 
   svl2_snoop #(
@@ -455,7 +472,13 @@ module svl2_bank
       .corr_err_o   (corr_err_o),
       .scrub_drop_o (scrub_drop_o),
       .err_valid_o  (err_valid_o),
-      .err_line_o   (err_line_o)
+      .err_line_o   (err_line_o),
+      .io_valid_o   (io_rsp_valid_o),
+      .io_rsp_o     (io_rsp_o),
+      .io_pop_i     (io_rsp_pop_i),
+      .base_valid_o (io_base_valid),
+      .base_mshr_o  (io_base_mshr),
+      .base_line_o  (io_base_line)
   );
 
   assign wbuf_l2_idx_o = data_wbuf_idx[WbufBits-1:0];

@@ -1,4 +1,5 @@
 typedef class svl2_tb_cmo;
+typedef class svl2_tb_io_ref;
 
 class svl2_tb_memory;
   line_data_t image[line_addr_t];
@@ -58,6 +59,7 @@ class svl2_tb_ref;
   svl2_tb_memory memory;
   svl2_tb_line lines[line_addr_t];
   svl2_tb_cmo cmo;
+  svl2_tb_io_ref io;
 
   // partition accounting
   part_id_t port_part[MaxCores];
@@ -213,6 +215,7 @@ class svl2_tb_ref;
   function void check_data(int core, line_addr_t line, line_data_t data, line_poison_t poison,
                            string what);
     svl2_tb_line rec = get(line);
+    if (io != null) io.resolve(line, data, poison, 1);
     if (rec.unknown) begin
       // the failed-write entry was lost, so either outcome is allowed once
       rec.unknown = 0;
@@ -415,6 +418,7 @@ class svl2_tb_ref;
       if (snp.op == SNP_INV && rec.pending_op[c] != REQ_READ_SHARED) reason = 1;
     end
     if (!reason && cmo != null) reason = cmo.explains_snoop(core, snp);
+    if (io != null && io.snoop_reason(snp.line, snp.op)) reason = 1;
     if (!reason) fail($sformatf("%s %s without a request from another core that needs it", what,
                                 where(core, snp.line)));
   endfunction
@@ -501,6 +505,11 @@ class svl2_tb_ref;
       rec.filled_for[c] = 1;
       found++;
     end
+    if (io != null && io.fill_reason(line)) begin
+      if (found > 0 && io.part != part) mixed = 1;
+      part = io.part;
+      found++;
+    end
 
     // a line read again left the L2 without a back-invalidation
     if (alloc_part.exists(line)) begin
@@ -555,6 +564,7 @@ class svl2_tb_ref;
     bit failed;
     bit stays;
     count("mem_writes");
+    if (io != null) io.resolve(line, data, '0, 0);
     trace(line, $sformatf("memory write, resp %0d, golden poison %02h", resp, rec.poison));
     stays = cmo != null && cmo.line_stays(line);
     if (cmo != null) cmo.on_write(line);

@@ -2042,6 +2042,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_cmo_test(name, found);
+      if (!found) run_io_test(name, found);
       if (!found) model.fail($sformatf("unknown test %s", name));
     end
   endcase
@@ -2084,8 +2085,9 @@ task automatic end_checks();
                            model.miss_count[p]));
     end
     apb_read(RegPartRetry + 12'(4 * p), value);
-    if (cmo.retry_unmodelled[p] ? value < 32'(model.retry_count[p]) :
-                                  value != 32'(model.retry_count[p])) begin
+    if ((cmo.retry_unmodelled[p] ? value < 32'(model.retry_count[p]) :
+                                   value != 32'(model.retry_count[p])) &&
+        !io_retries_hidden(p, value)) begin
       model.fail($sformatf("PART_RETRY[%0d] reads %0d, the model counts %0d", p, value,
                            model.retry_count[p]));
     end
