@@ -254,14 +254,17 @@ are tabulated in the interface specification, section Request outcomes.
      - Line locked by another MSHR
      - With a free wait entry, join the holder's list as ``WAIT_LINE`` for a request lock or
        ``WAIT_VICTIM`` for a victim lock. Otherwise answer RETRY. A replay ignores the lock of
-       its own MSHR.
+       its own MSHR. A request lock whose holder has a ``WAIT_PINNED`` list (``lock_closed``,
+       which counts the list that S4 starts in the same cycle) is joined as ``WAIT_PINNED``.
    * - ``OP_REQ``
      - Hit, no snoop needed
      - Grant from the RAM: data read with the response, row update, grant-table write and PLRU
        touch.
    * - ``OP_REQ``
      - Hit, snoop needed
-     - Allocate an MSHR (a replay takes over its holder) and send the snoop command.
+     - Allocate an MSHR (a replay takes over its holder) and send the snoop command. A replay
+       whose holder has a ``WAIT_PINNED`` list joins that list instead, or is answered RETRY if
+       no wait entry is free.
    * - ``OP_REQ``
      - Miss with a victim way
      - Allocate an MSHR with a fill, write the victim way invalid, move the victim's line,
@@ -349,7 +352,9 @@ counts it. An MSHR is neither freed nor taken over while its victim lock is held
      - Issue ``OP_GRANT`` when the requester has a free grant entry and response slot.
    * - Replay
      - Replay the request-line waiters one at a time in order, as ``OP_REQ`` with the replay
-       flag and a reservation. A waiter that needs a transaction takes over the entry.
+       flag and a reservation. A waiter that needs a transaction takes over the entry, unless
+       the entry has a ``WAIT_PINNED`` waiter. Such an entry is never taken over, so a pinned
+       miss waits for one transaction and one replay of each earlier line waiter at most.
    * - Free
      - Release the request lock. ``WAIT_PINNED`` waiters of the entry are replayed as ordinary
        requests. ``WAIT_VICTIM`` waiters were replayed when the victim lock released.

@@ -211,3 +211,13 @@ reviews of later changes to the microarchitecture. Tests are named as in
        a column nor a check bit. Poison with any single-bit error has an even nonzero syndrome
        and reads as an uncorrectable error, and no double-bit error reads as poison.
      - ``make unit-data`` (every position of a clean and a poisoned word) and ``poison_small``
+   * - T2
+     - Core 0's miss in partition 1, whose only way is pinned by line X, waits for X's MSHR.
+       Cores 1 to 3 keep storing to X, and each replayed waiter takes the MSHR over before the
+       list empties, so the MSHR never frees and the miss waits as long as the stores go on.
+     - Progress
+     - An MSHR with a pinned waiter is not taken over and takes no new waiters on its line.
+       New requests for the line and waiters that need a transaction queue behind the pinned
+       miss, which waits for one transaction and one replay of each earlier waiter at most.
+     - ``pinned_chain_full``, ``make unit-mshr``, ``make unit-tagpipe`` and the assertions
+       ``pinned_no_takeover_a`` and ``pinned_no_line_waiter_a`` in every test

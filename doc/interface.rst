@@ -1231,6 +1231,14 @@ those ways chooses. The PLRU order itself is not part of this interface. When ev
 of the set is pinned, the miss waits for the lowest-numbered MSHR that pins a way of the set and
 is then replayed as a new request. With no wait entry free it is answered RETRY.
 
+From the moment a pinned miss waits for an MSHR until it is replayed, that MSHR is not taken
+over and takes no new waiters on its line. A request that meets the MSHR's line lock in this
+time, and a waiter of the line that would need a transaction of its own, wait behind the pinned
+miss instead and are replayed after it as new requests. The wait of a pinned miss is therefore
+bounded by the rest of the MSHR's current transaction, the answers to its victim snoops, and one
+replay of each waiter that was queued on its line before the miss. Each of these waiters belongs
+to a different requester, because a requester has at most one transaction per line.
+
 Memory bandwidth
 ~~~~~~~~~~~~~~~~
 
@@ -1308,7 +1316,8 @@ set are never in the pipe together.
        answered RETRY. Waiters are served in arrival order after the transaction's grant, each
        seeing the record as its predecessor left it. A waiter that needs a transaction of its
        own takes over the MSHR after the admission check of a new allocation, and is answered
-       RETRY if it fails.
+       RETRY if it fails. While a pinned miss waits for the MSHR, new requests and waiters that
+       need a transaction wait behind that miss instead (see Way masks and victims).
    * - Read-class request for a line being evicted as a victim
      - The request waits as above and is replayed when every victim snoop is answered and the
        victim data is safe. It then misses, and its memory read is issued after the victim's

@@ -23,6 +23,7 @@ module svl2_mshr #(
     output logic                                lock_hit_o,
     output logic                 [MshrBits-1:0] lock_idx_o,
     output logic                                lock_victim_o,
+    output logic                                lock_closed_o,
 
     // s2 pin lookup
     input  logic [ SetBits-1:0] pin_set_i,
@@ -652,6 +653,20 @@ module svl2_mshr #(
   assign lock_hit_o = |(lock_req_match | lock_vic_match);
   assign lock_victim_o = |lock_vic_match;
 
+  // A request-line holder with a pinned waiter takes no new line waiters and no takeover, so
+  // that the pinned waiter's wait ends with the holder's current transaction. S4's enqueue of
+  // this cycle counts.
+  logic [Cfg.mshrs-1:0] closed;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      closed[m] = list_valid[m][KindPinned] ||
+          (cmd_wait_here[m] && cmd_i.wait_kind == WAIT_PINNED);
+    end
+  end
+
+  assign lock_closed_o = |(lock_req_match & closed);
+
   // pin lookup
   logic [Cfg.mshrs-1:0] pin_match;
 
@@ -818,5 +833,16 @@ module svl2_mshr #(
       wait_deq == (op_accept && op_o.kind == OP_REQ));
   one_transaction_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared);
+
+  // pinned wait bound: nothing extends the holder's work once a pinned waiter is queued
+  for (genvar m = 0; m < Cfg.mshrs; m++) begin : gen_pinned_a
+    pinned_no_takeover_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        list_valid[m][KindPinned] |-> !cmd_start[m]);
+    pinned_no_line_waiter_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        list_valid[m][KindPinned] && phase_q[m] != PhIdle
+        |-> !(cmd_wait_here[m] && cmd_i.wait_kind == WAIT_LINE));
+  end
 `endif
 endmodule

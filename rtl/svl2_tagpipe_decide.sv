@@ -26,6 +26,7 @@ module svl2_tagpipe_decide #(
     input logic                                lock_hit_i,
     input logic [ MshrBits-1:0]                lock_idx_i,
     input logic                                lock_victim_i,
+    input logic                                lock_closed_i,
     input logic [Cfg.mshrs-1:0][Cfg.cores-1:0] snp_pending_i,
 
     // admission, with this cycle's s4 taken into account
@@ -76,6 +77,7 @@ module svl2_tagpipe_decide #(
   logic [Cfg.cores-1:0] kept_others;
   logic self_present;
   logic locked;
+  logic closed;
   logic parked;
   logic read_shared;
   logic clean_present;
@@ -97,6 +99,7 @@ module svl2_tagpipe_decide #(
   assign kept_others = others & snp_keep_i;
   assign self_present = (way_pres_i & self_i) != '0;
   assign locked = lock_hit_i && !(replay_i && lock_idx_i == mshr_i);
+  assign closed = lock_hit_i && !lock_victim_i && lock_closed_i;
   assign parked = lock_hit_i && ((snp_pending_i[lock_idx_i] & self_i) != '0);
   assign read_shared = (req_op_i == REQ_READ_SHARED);
   assign clean_present = (req_op_i == REQ_CLEAN_UNIQUE) && self_present;
@@ -145,7 +148,7 @@ module svl2_tagpipe_decide #(
         if (locked) begin
           if (wait_free_i) begin
             wait_valid_o = 1'b1;
-            wait_kind_o  = lock_victim_i ? WAIT_VICTIM : WAIT_LINE;
+            wait_kind_o  = lock_victim_i ? WAIT_VICTIM : (closed ? WAIT_PINNED : WAIT_LINE);
           end else begin
             rsp_valid_o = 1'b1;
             rsp_op_o = RSP_RETRY;
@@ -164,9 +167,17 @@ module svl2_tagpipe_decide #(
           rsp_op_o = RSP_RETRY;
         end
 
-        // a request-line replay reuses its holder instead of a free mshr; a miss also needs a
-        // token
-        if (transaction) begin
+        // a request-line replay reuses its holder instead of a free mshr, unless the holder has
+        // a pinned waiter, and then it queues behind that waiter; a miss also needs a token
+        if (transaction && replay_i && closed) begin
+          if (wait_free_i) begin
+            wait_valid_o = 1'b1;
+            wait_kind_o  = WAIT_PINNED;
+          end else begin
+            rsp_valid_o = 1'b1;
+            rsp_op_o = RSP_RETRY;
+          end
+        end else if (transaction) begin
           if (part_ok_i && (replay_i || mshr_free_i) && (hit_i || token_ok_i)) begin
             alloc_o = !replay_i;
             takeover_o = replay_i;

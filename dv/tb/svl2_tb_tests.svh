@@ -685,6 +685,76 @@ task automatic test_wb_progress();
   report_case("parked_writeback_under_contention", hits, iterations);
 endtask
 
+// a miss whose only allowed way is pinned by line X, while cores 1 to 3 keep taking X over with
+// stores; the miss must wait for X's current transaction and the waiters queued before it only
+task automatic test_pinned_chain();
+  int iterations = arg_int("iterations", 4);
+  int bound = arg_int("pinned_bound", 1500);
+  int hits = 0;
+  longint worst = 0;
+  int worst_grants = 0;
+  apb_write(RegPartWays + 12'h4, 32'h1);
+  for (int i = 0; i < iterations && !abort; i++) begin
+    line_addr_t x = line_at(0, 5 + i, 1800 + i);
+    line_addr_t y = line_at(0, 5 + i, 1900 + i);
+    int chain_grants = 0;
+    int ahead;
+    int during;
+    int t;
+    longint start;
+    longint waited;
+    set_part(1, 1);
+    t = l1[1].store(x, 0, random_word());
+    set_part(1, -1);
+    wait_op(1, t);
+    spin_enable = 1;
+    for (int c = 1; c < Cores; c++) begin
+      fork
+        automatic int core = c;
+        begin
+          while (spin_enable && !abort) begin
+            // a store to a line held in E or M is done in the L1 and sends nothing
+            if (!(l1[core].state_of(x) inside {L1_E, L1_M})) begin
+              int ticket = l1[core].store(x, core, random_word());
+              wait_op(core, ticket, 20000);
+              chain_grants++;
+            end
+            wait_cycles(1 + $urandom_range(3, 0));
+          end
+        end
+      join_none
+    end
+    wait_cycles(300);
+    ahead = chain_grants;
+    wait_cycles(100);
+    start = cycle;
+    ahead = chain_grants - ahead;
+    during = chain_grants;
+    set_part(0, 1);
+    t = l1[0].load(y, 0);
+    set_part(0, -1);
+    wait_ar(y, bound);
+    waited = cycle - start;
+    during = chain_grants - during;
+    if (spin_enable && ahead >= 3) hits++;
+    if (waited > worst) worst = waited;
+    if (during > worst_grants) worst_grants = during;
+    if (count_lines(mem.ar_seen, y) == 0) begin
+      model.fail($sformatf("pinned_chain: miss on 0x%09h not sent to memory after %0d cycles",
+                           y, bound));
+    end else if (during > Cores) begin
+      model.fail($sformatf("pinned_chain: %0d takeovers of line 0x%09h passed the pinned miss",
+                           during, x));
+    end
+    spin_enable = 0;
+    wait_op(0, t);
+    wait_quiet(20000);
+  end
+  $display("pinned_chain: slowest pinned miss %0d cycles to its read, at most %0d grants of the chain before it",
+           worst, worst_grants);
+  report_case("pinned_miss_beside_takeover_chain", hits, iterations);
+endtask
+
 // more misses than grant entries, with grants held back by RSP credits
 task automatic test_grant_entries();
   int n = arg_int("misses", 8);
@@ -1900,6 +1970,7 @@ task automatic run_test(string name);
     "victim_reaccess": test_victim_reaccess();
     "wb_progress": test_wb_progress();
     "grant_entries": test_grant_entries();
+    "pinned_chain": test_pinned_chain();
     "reset": test_reset();
     "hit_latency": test_hit_latency();
     "throughput": test_throughput();

@@ -36,6 +36,7 @@ module tb_mshr #(
   logic lock_hit_o;
   logic [MshrBits-1:0] lock_idx_o;
   logic lock_victim_o;
+  logic lock_closed_o;
   logic [SetBits-1:0] pin_set_i;
   logic [Ways-1:0] pin_ways_o;
   logic [MshrBits-1:0] pin_holder_o;
@@ -113,6 +114,7 @@ module tb_mshr #(
       .lock_hit_o            (lock_hit_o),
       .lock_idx_o            (lock_idx_o),
       .lock_victim_o         (lock_victim_o),
+      .lock_closed_o         (lock_closed_o),
       .pin_set_i             (pin_set_i),
       .pin_ways_o            (pin_ways_o),
       .pin_holder_o          (pin_holder_o),
@@ -307,6 +309,7 @@ module tb_mshr #(
   int cov_replay_pinned;
   int cov_wait_victim;
   int cov_wait_pinned;
+  int cov_closed_wait;
   int cov_snoop_held;
   int cov_keep;
   int cov_req_dirty;
@@ -563,6 +566,7 @@ module tb_mshr #(
   // s3 decision of a request (port op or replay), made on the dut lookups as the real pipe does
   function automatic stage_t decide_request(stage_t s, bit replay, int holder);
     bit locked;
+    bit closed;
     bit mshr_ok;
     bit wait_ok;
     int pick;
@@ -571,6 +575,7 @@ module tb_mshr #(
     mshr_ok = int'(free_mshr_count_o) > ((st[2].valid && st[2].dec == D_ALLOC) ? 1 : 0);
     wait_ok = int'(free_wait_count_o) > ((st[2].valid && st[2].dec == D_WAIT) ? 1 : 0);
     locked = lock_hit_o && !(replay && int'(lock_idx_o) == holder);
+    closed = lock_hit_o && !lock_victim_o && lock_closed_o;
     s.vic = 1'b0;
     s.needs_fill = 1'b0;
     s.needs_snoop = 1'b0;
@@ -578,7 +583,7 @@ module tb_mshr #(
     if (locked) begin
       if (wait_ok) begin
         s.dec = D_WAIT;
-        s.wait_kind = lock_victim_o ? WAIT_VICTIM : WAIT_LINE;
+        s.wait_kind = lock_victim_o ? WAIT_VICTIM : (closed ? WAIT_PINNED : WAIT_LINE);
         s.wait_holder = int'(lock_idx_o);
       end else begin
         s.dec = D_RETRY;
@@ -593,6 +598,12 @@ module tb_mshr #(
       s.way = ent[holder].way;
       if (pick < 45) begin
         s.dec = D_GRANT;
+      end else if (pick < 85 && closed) begin
+        // a holder with a pinned waiter is not taken over, the waiter queues behind it
+        s.dec = wait_ok ? D_WAIT : D_RETRY;
+        s.wait_kind = WAIT_PINNED;
+        s.wait_holder = holder;
+        if (wait_ok) cov_closed_wait++;
       end else if (pick < 85) begin
         s.dec = D_TAKEOVER;
         s.needs_snoop = 1'b1;
@@ -953,6 +964,16 @@ module tb_mshr #(
         must_idx = m;
         must_vic = 1'b1;
         cov_lock_victim_probe++;
+      end
+    end
+    if (any_must && !must_vic) begin
+      bit closed_expected;
+      closed_expected = lists[must_idx][KindPinned].size() != 0 ||
+          (st[2].valid && st[2].dec == D_WAIT && st[2].wait_kind == WAIT_PINNED &&
+           st[2].wait_holder == must_idx);
+      if (lock_closed_o != closed_expected) begin
+        fail($sformatf("lock lookup %h: mshr %0d closed %0d, expected %0d", lock_line_i, must_idx,
+                       lock_closed_o, closed_expected));
       end
     end
     if (any_must) begin
@@ -1786,11 +1807,12 @@ module tb_mshr #(
              cov_req_dirty, cov_vic_l1_dirty, cov_read_after_vread);
     $display("coverage: done_before_vic %0d deferred %0d lock_victim_probe %0d retry %0d",
              cov_done_before_vic, cov_deferred, cov_lock_victim_probe, cov_retry);
-    $display("coverage: ack_clear %0d", cov_grant_ack_clear);
+    $display("coverage: ack_clear %0d closed_wait %0d", cov_grant_ack_clear, cov_closed_wait);
     if (cov_takeover == 0 || cov_replay_line == 0 || cov_replay_victim == 0
         || cov_replay_pinned == 0 || cov_snoop_held == 0 || cov_keep == 0 || cov_req_dirty == 0
         || cov_vic_l1_dirty == 0 || cov_read_after_vread == 0 || cov_done_before_vic == 0
-        || cov_deferred == 0 || cov_lock_victim_probe == 0 || cov_grant_ack_clear == 0) begin
+        || cov_deferred == 0 || cov_lock_victim_probe == 0 || cov_grant_ack_clear == 0
+        || cov_closed_wait == 0) begin
       fail("a required scenario was not exercised");
     end
     if (errors == 0) $display("PASS tb_mshr cfg %0d seed %0d cycles %0d", CfgSel, seed, cyc);

@@ -273,6 +273,7 @@ module tb_tagpipe #(
   logic lock_hit;
   logic [MshrBits-1:0] lock_idx;
   logic lock_victim;
+  logic lock_closed;
   logic [MshrCountBits-1:0] free_mshr_count;
   logic [WaitCountBits-1:0] free_wait_count;
   logic [MshrBits-1:0] alloc_idx;
@@ -342,6 +343,7 @@ module tb_tagpipe #(
       .lock_hit_i        (lock_hit),
       .lock_idx_i        (lock_idx),
       .lock_victim_i     (lock_victim),
+      .lock_closed_i     (lock_closed),
       .free_mshr_count_i (free_mshr_count),
       .free_wait_count_i (free_wait_count),
       .alloc_idx_i       (alloc_idx),
@@ -685,6 +687,12 @@ module tb_tagpipe #(
     end
   endfunction
 
+  // a request-line holder with a pinned waiter, counting the one that s4 queues now
+  function automatic bit holder_closed(int m);
+    return wl_pinned[m].size() != 0 || (stage4.valid && stage4.exp.wait_valid &&
+                                        stage4.exp.wkind == WAIT_PINNED && stage4.exp.wholder == m);
+  endfunction
+
   function automatic void pin_lookup(int set, output ways_t ways, output int holder);
     ways   = '0;
     holder = 0;
@@ -863,9 +871,13 @@ module tb_tagpipe #(
         case (r.act)
           ActWaitLock: begin
             e.wait_valid = 1;
-            e.wkind = lvic ? WAIT_VICTIM : WAIT_LINE;
+            e.wkind = lvic ? WAIT_VICTIM : (holder_closed(lidx) ? WAIT_PINNED : WAIT_LINE);
             e.wholder = lidx;
             if (lvic) e.row = {e.row, "_victim"};
+            else if (holder_closed(lidx)) begin
+              e.row = {e.row, "_closed"};
+              covered("req_lock_wait_closed");
+            end
           end
           ActRetry: begin
             e.rsp_valid = 1;
@@ -883,6 +895,21 @@ module tb_tagpipe #(
           default: begin
             txn_row_t t;
             bit tfound = 0;
+            // a replay whose holder has a pinned waiter queues behind that waiter
+            if (op.replay && lhit && !lvic && holder_closed(lidx)) begin
+              if (wait_free) begin
+                e.wait_valid = 1;
+                e.wkind = WAIT_PINNED;
+                e.wholder = lidx;
+                e.row = {e.row, "_closed_wait"};
+                covered("replay_closed_wait");
+              end else begin
+                e.rsp_valid = 1;
+                e.rsp_op = RSP_RETRY;
+                e.row = {e.row, "_closed_retry"};
+              end
+              return e;
+            end
             foreach (txn_table[i]) begin
               if (!tfound && field_match(
                       txn_table[i].replay, op.replay
@@ -2024,6 +2051,7 @@ module tb_tagpipe #(
     lock_hit <= lh;
     lock_idx <= MshrBits'(li);
     lock_victim <= lv;
+    lock_closed <= lh && !lv && holder_closed(li);
   end
 
   always @(posedge clk) begin
