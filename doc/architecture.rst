@@ -134,7 +134,16 @@ The candidates, in priority order, are:
 4. the port's request.
 
 A candidate whose set is held by an operation in S1 to S4 is skipped, because the tag RAM has no
-bypass. When an operation that may grant enters S1 it reserves a grant entry and a response slot
+bypass. A retry credit pass, which holds no set, competes between the MSHR pass and the
+maintenance step.
+
+The port is never starved by internal passes. A counter in the pipe counts the internal passes
+that enter S1 since the port last entered, and once it reaches ``PortLossLimit`` (4 in
+``svl2_pkg``) the port goes first whenever it offers an operation. The port's offer must not
+depend on which internal pass enters, so while the port is due the pipe leaves entry 0 of its
+busy-set output empty, and the internal pass enters only if the port has nothing to offer. An
+offered port operation therefore loses S1 at most ``PortLossLimit`` times in a row
+(``port_loss_bound_a``). When an operation that may grant enters S1 it reserves a grant entry and a response slot
 of its core. The pipe keeps a counter of each per core. A grant-entry counter starts at
 ``grant_entries`` and regains an entry on each ACK, and a response-slot counter starts at
 ``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation

@@ -221,3 +221,11 @@ reviews of later changes to the microarchitecture. Tests are named as in
        miss, which waits for one transaction and one replay of each earlier waiter at most.
      - ``pinned_chain_full``, ``make unit-mshr``, ``make unit-tagpipe`` and the assertions
        ``pinned_no_takeover_a`` and ``pinned_no_line_waiter_a`` in every test
+   * - T3
+     - Fills, replays and credit passes of three streaming cores win S1 of a bank in most
+       cycles, and the port's request loses to each of them, so its wait in S1 has no bound.
+     - Progress, latency
+     - After ``PortLossLimit`` (4) internal passes in a row the port goes first when it offers
+       an operation, so an offered port operation loses S1 at most four times in a row.
+     - ``make unit-tagpipe``, ``isolation_full`` and the assertion ``port_loss_bound_a`` in
+       every test

@@ -1151,7 +1151,10 @@ Among eligible heads, the bank takes:
 3. otherwise by weighted round-robin over the cores. In each round core ``c`` can be taken up
    to PORT_WEIGHT[c] times, and a new round starts when no competing core has turns left.
 
-The bank's own operations go into its pipe ahead of core requests. A core's read-class requests to
+The bank's own operations (MSHR passes, retry credits, maintenance steps and scrubs) go into its
+pipe ahead of core requests, with one limit. After 4 of its own operations in a row, a bank takes
+the core request that the port offers next before any of its own, so an offered core request is
+passed over at most 4 times in a row. A core's read-class requests to
 one bank enter the pipe in the order sent and may complete in any order. Its writes to one bank are
 processed one at a time, in the order sent, so they complete in that order.
 

@@ -477,6 +477,9 @@ package svl2_pkg;
     ERR_CMO = 3'd7
   } err_type_e;
 
+  // internal passes that may take a bank's s1 in a row while the port has an op to offer
+  localparam int unsigned PortLossLimit = 4;
+
   // Poison is stored as check bits 0 to 6 inverted. The pattern has odd weight and is neither a
   // column nor a check bit, so poison with one more flipped bit has an even nonzero syndrome.
   localparam logic [7:0] PoisonSyndrome = 8'h7f;

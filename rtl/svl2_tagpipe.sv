@@ -113,6 +113,9 @@ module svl2_tagpipe #(
   localparam int unsigned PartBits = idx_bits(Cfg.partitions);
   localparam int unsigned GrantCountBits = $clog2(Cfg.grant_entries + 1);
   localparam int unsigned RspCountBits = $clog2(Cfg.rsp_slots + 1);
+  // internal passes that may enter s1 in a row before the port goes first
+  localparam int unsigned PortLossLimit = svl2_pkg::PortLossLimit;
+  localparam int unsigned PortLossBits = $clog2(PortLossLimit + 1);
 
   typedef struct packed {
     logic [TagBits-1:0]   tag;
@@ -249,6 +252,9 @@ module svl2_tagpipe #(
   logic                            take_credit;
   logic                            take_scrub;
   logic                            take_port;
+  logic                            port_first;
+  logic        [PortLossBits-1:0]  port_loss_q;
+  logic                            port_due;
   logic                            s1_valid;
   pipe_op_t                        s1_op;
   svl2_line_t                      s1_line;
@@ -332,7 +338,8 @@ module svl2_tagpipe #(
     port_cand.rsv_rsp = is_core;
   end
 
-  // mshr op, then credit pass, then scrub, then port; an op on a set in s2 to s4 waits
+  // mshr op, then credit pass, then scrub, then port; an op on a set in s2 to s4 waits. After
+  // PortLossLimit internal passes in a row the port goes first when it has an op.
   assign mshr_credit = credit_ok(mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp);
   assign credit_pass_slot = credit_ok(credit_cand.core, 1'b0, credit_cand.rsv_rsp);
   assign port_credit = credit_ok(port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp);
@@ -340,15 +347,27 @@ module svl2_tagpipe #(
   assign credit_pass_ok = init_done_q && credit_valid_i && credit_pass_slot;
   assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
   assign port_ok = init_done_q && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
-  assign take_mshr = mshr_ok;
-  assign take_credit = credit_pass_ok && !mshr_ok;
-  assign take_scrub = scrub_ok && !mshr_ok && !credit_pass_ok;
-  assign take_port = port_ok && !mshr_ok && !credit_pass_ok && !scrub_ok;
+  assign port_due = (port_loss_q == PortLossBits'(PortLossLimit));
+  assign port_first = port_due && port_ok;
+  assign take_mshr = mshr_ok && !port_first;
+  assign take_credit = credit_pass_ok && !mshr_ok && !port_first;
+  assign take_scrub = scrub_ok && !mshr_ok && !credit_pass_ok && !port_first;
+  assign take_port = port_ok && (port_first || (!mshr_ok && !credit_pass_ok && !scrub_ok));
   assign mshr_op_ready_o = take_mshr;
   assign credit_ready_o = take_credit;
   assign scrub_ready_o = take_scrub;
   assign port_op_ready_o = take_port;
   assign s1_valid = take_mshr || take_credit || take_scrub || take_port;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_loss_q <= '0;
+    end else if (take_port) begin
+      port_loss_q <= '0;
+    end else if ((take_mshr || take_credit || take_scrub) && !port_due) begin
+      port_loss_q <= port_loss_q + 1'b1;
+    end
+  end
 
   // a credited request keeps its reservation while it waits, and the wait entry that it
   // leaves here is reserved again
@@ -371,15 +390,17 @@ module svl2_tagpipe #(
   end
 
   // busy sets
+  // While the port is due, entry 0 is left empty so that the port's offer does not depend on
+  // the internal op, which then enters only if the port has nothing to offer.
   always_comb begin
     busy_set_valid_o = {
       s4_valid_q && s4_op_q.kind != OP_CREDIT,
       s3_valid_q && s3_op_q.kind != OP_CREDIT,
       s2_valid_q && s2_op_q.kind != OP_CREDIT,
-      take_mshr || take_scrub
+      !port_due && (mshr_ok || (scrub_ok && !credit_pass_ok))
     };
     busy_set_o = '0;
-    busy_set_o[0] = 16'(take_mshr ? mshr_cand.set : scrub_cand.set);
+    busy_set_o[0] = 16'(mshr_ok ? mshr_cand.set : scrub_cand.set);
     busy_set_o[1] = 16'(s2_op_q.set);
     busy_set_o[2] = 16'(s3_op_q.set);
     busy_set_o[3] = 16'(s4_op_q.set);
@@ -854,6 +875,21 @@ module svl2_tagpipe #(
 `ifndef SYNTHESIS
   logic [Cfg.cores-1:0] s4_self_a;
   assign s4_self_a = core_mask(s4_op_q.is_core, s4_op_q.core);
+
+  // port arbitration bound: a port op that could enter loses s1 at most PortLossLimit times
+  logic [PortLossBits:0] port_lost_a;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_lost_a <= '0;
+    end else if (take_port) begin
+      port_lost_a <= '0;
+    end else if (port_ok && port_lost_a <= (PortLossBits + 1)'(PortLossLimit)) begin
+      port_lost_a <= port_lost_a + 1'b1;
+    end
+  end
+  port_loss_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_ok |-> port_lost_a < (PortLossBits + 1)'(PortLossLimit) || take_port);
 
   no_op_before_init_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !s1_valid);

@@ -687,6 +687,10 @@ module tb_tagpipe #(
     end
   endfunction
 
+  // internal passes since the port last entered s1, and the bound of the tag pipe arbitration
+  int port_losses = 0;
+  localparam int PortLosses = 4;
+
   // a request-line holder with a pinned waiter, counting the one that s4 queues now
   function automatic bit holder_closed(int m);
     return wl_pinned[m].size() != 0 || (stage4.valid && stage4.exp.wait_valid &&
@@ -1522,11 +1526,18 @@ module tb_tagpipe #(
     offer_port = 0;
     offer_scrub = 0;
     since_reset = 0;
+    port_losses = 0;
   endtask
 
   task automatic step();
     top_t accepted;
     bit   take_m;
+    bit   ok_m;
+    bit   ok_c;
+    bit   ok_s;
+    bit   ok_p;
+    bit   port_due;
+    bit   port_first;
     bit   take_c;
     bit   take_s;
     bit   take_p;
@@ -1606,36 +1617,53 @@ module tb_tagpipe #(
           "s4 output without an op");
     end
 
-    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s2 to s4
+    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s2 to s4; after
+    // PortLossLimit internal passes in a row the port goes first
     take_m = 0;
     take_c = 0;
     take_s = 0;
     take_p = 0;
+    port_due = (port_losses == PortLosses);
+    ok_m = 0;
+    ok_c = 0;
+    ok_s = 0;
+    ok_p = 0;
     if (model_init && offer_mshr) begin
       top_t t = op_from_mshr(offer_mshr_op);
-      take_m = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
-      if (!take_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
-      if (take_m) accepted = t;
+      ok_m = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
+      if (!ok_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
     end
-    if (model_init && offer_credit && !take_m) begin
+    if (model_init && offer_credit) begin
       top_t t = op_from_credit(offer_credit_part, offer_credit_src);
-      take_c = credits_for(t.is_core, t.core, 0, 1);
-      if (take_c) accepted = t;
-      else covered("credit_held_for_slot");
+      ok_c = credits_for(t.is_core, t.core, 0, 1);
+      if (!ok_c && !ok_m) covered("credit_held_for_slot");
     end
-    if (model_init && offer_scrub && !take_m && !take_c) begin
-      take_s = !set_in_pipe(offer_scrub_set);
-      if (!take_s) covered("same_set_stall_scrub");
-      if (take_s) accepted = op_from_scrub(offer_scrub_set, offer_scrub_way, offer_scrub_line);
+    if (model_init && offer_scrub) begin
+      ok_s = !set_in_pipe(offer_scrub_set);
+      if (!ok_s && !ok_m && !ok_c) covered("same_set_stall_scrub");
     end
+    if (model_init && offer_port) begin
+      top_t t = op_from_port(offer_port_op);
+      ok_p = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
+    end
+    port_first = port_due && ok_p;
+    if (port_first && (ok_m || ok_c || ok_s)) covered("port_first_after_losses");
+    take_m = ok_m && !port_first;
+    take_c = ok_c && !ok_m && !port_first;
+    take_s = ok_s && !ok_m && !ok_c && !port_first;
+    take_p = ok_p && (port_first || (!ok_m && !ok_c && !ok_s));
+    if (take_m) accepted = op_from_mshr(offer_mshr_op);
+    if (take_c) accepted = op_from_credit(offer_credit_part, offer_credit_src);
+    if (take_s) accepted = op_from_scrub(offer_scrub_set, offer_scrub_way, offer_scrub_line);
+    if (take_p) accepted = op_from_port(offer_port_op);
     if (model_init && offer_port && !take_m && !take_c && !take_s) begin
       top_t t = op_from_port(offer_port_op);
-      take_p = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
       if (!set_in_pipe(t.set) && !take_p) covered("port_held_for_credit");
       if (set_in_pipe(t.set)) covered("same_set_stall_port");
-      if (take_p) accepted = t;
     end
     if (offer_port && (take_m || take_c || take_s)) covered("port_lost_to_priority");
+    if (take_p) port_losses = 0;
+    else if ((take_m || take_c || take_s) && !port_due) port_losses++;
     check(
         mshr_ready == take_m && credit_ready == take_c && scrub_ready == take_s &&
           port_ready == take_p,
@@ -1661,7 +1689,8 @@ module tb_tagpipe #(
     if (stage2.valid) check(int'(busy_set[1]) == stage2.set, "busy set s2");
     if (stage3.valid) check(int'(busy_set[2]) == stage3.set, "busy set s3");
     if (stage4.valid) check(int'(busy_set[3]) == stage4.set, "busy set s4");
-    check(busy_valid[0] == (take_m || take_s), "busy set s1");
+    // entry 0 names the internal op that would enter, and is empty while the port is due
+    check(busy_valid[0] == (!port_due && (ok_m || (ok_s && !ok_c))), "busy set s1");
     if (take_m || take_s) check(int'(busy_set[0]) == accepted.set, "busy set s1 value");
 
     // s4 effects
@@ -1923,6 +1952,20 @@ module tb_tagpipe #(
             end
           end
           if (held.size() > 0) p.req.line = held[$urandom_range(held.size()-1)];
+          // now and then the owner's WriteBack meets a transaction that has no snoop to it
+          if (p.req.op == REQ_WRITE_BACK && $urandom_range(1) == 0) begin
+            line_addr_t quiet[$];
+            foreach (held[i]) begin
+              for (int m = 0; m < Mshrs; m++) begin
+                if (((mb_busy[m] && mb_req[m].line == held[i]) ||
+                     (mb_vlock[m] && mb_vline[m] == held[i])) && !req_pend[m][c] &&
+                    !vic_pend[m][c]) begin
+                  quiet.push_back(held[i]);
+                end
+              end
+            end
+            if (quiet.size() > 0) p.req.line = quiet[$urandom_range(quiet.size()-1)];
+          end
         end
         // a credited resend carries a reservation, taken here when there is room for it; it
         // goes to partition 0, whose way mask is never empty, because a request that can
@@ -2091,6 +2134,7 @@ module tb_tagpipe #(
       "credited_wait",
       "credited_grant",
       "takeover",
+      "port_first_after_losses",
       "write_park",
       "writeback_owner",
       "writeback_owner_locked",
