@@ -1301,6 +1301,8 @@ endtask
 
 // partition 0 as the requirements' isolation target sets it up
 task automatic setup_isolation();
+  // core 0 runs the safety partition, and software may give its port a larger arbiter weight
+  apb_write(RegPortWeight, 32'(arg_int("port_weight0", 1)));
   apb_write(RegPartWays, 32'h000f);
   for (int p = 1; p < 4; p++) apb_write(RegPartWays + 12'(4 * p), 32'hfff0);
   setup_part_mshr(0, 4, 12);
@@ -1365,7 +1367,9 @@ task automatic run_partition0(line_addr_t working_set[$], int passes, bit stream
       waited++;
     end
   end
+  clear_stages();
   run_core0_ops((passes - 1) * working_set.size(), arg_int("hit_txns", 1));
+  print_stages(streams ? "loaded" : "solo");
   expect_true(l1[0].stream_left == 0 && l1[0].ops_outstanding == 0,
               "isolation: core 0 did not finish its sequence");
   l1[0].sample_hits = 0;

@@ -490,6 +490,7 @@ module svl2_tb_top;
   endtask
 
   `include "svl2_tb_tests.svh"
+  `include "svl2_tb_stages.svh"
 
   initial begin
     int seed;
