@@ -84,13 +84,13 @@ planted-fault runs and the top-level tests.
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
 | aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.41 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
-| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 26 cycles (13 solo) | `make test`, isolation_pipelined_full |
+| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 25 cycles (13 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.45% | `make test`, fairness_weighted_full |
 | the same with 24 misses in flight per core | within 5% of share | 6.1% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.371 | `make test`, stream_retry_full |
+| streaming misses with retries | 0.5 lines per cycle | 0.375 | `make test`, stream_retry_full |
 | full build, standard cells and macros | | 550,838 cells, 192 macros | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -895 ps | `make synth` |
 | pnr build, standard cells | under 40,000 for a whole-block layout | 214,154 | `make synth SYN_BUILD=pnr` |
@@ -106,10 +106,10 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 |---|---|
 | cache maintenance operations | not built; CMO_CTRL, CMO_ADDR_LO, CMO_ADDR_HI and CMO_STATUS answer PSLVERR, so reset_regs_small and reset_regs_full fail and are listed as known |
 | io build | the io slave bridge is not built; its ports hold ready low and `make test VARIANT=io` fails because no io test exists |
-| isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream |
+| isolation_pipelined_full | partition 0's hit latency p99 is 25 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream. The test's stage printout puts the extra wait in the port queue (18 cycles at p99 from REQ to the offer at S1, 7 solo), while S1 arbitration adds at most 4 and the response path at most 3. PORT_WEIGHT[0] = 8 gives 24 cycles, and a port loss limit of 1 with that weight gives 22, so the stream cores' write-class requests, which go ahead of reads, and their aged heads are the likely cause; no fix has been made |
 | fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
 | stream_dirty_full | 0.444 lines per cycle against 0.5; the MSHR lifetime of about 72 cycles at 50 cycles of memory latency limits a clean stream to the same figure |
-| stream_retry_full | 0.371 lines per cycle against 0.5 with retries in the loop |
+| stream_retry_full | 0.375 lines per cycle against 0.5 with retries in the loop |
 | timing | `make synth` misses 333 MHz by 895 ps; the worst paths are the S2 compare and victim choice in the tag pipe, the APB PSLVERR decode of the minimum-sum check, the S3 to quota chain, unbuffered macro nets, and the scrub drop pulse into the register file counter; no fix has been made yet |
 | synthesis memory limit | the write-back buffer data array of svl2_mem is 8,320 bits, over the flow's 4,096-bit limit, so `make synth` needs `SYNTH_MEMORY_MAX_BITS=8320` |
 | area of the pnr build | 214,154 cells, so neither a whole-block layout nor the 40,000-cell limit is met; layout unit by unit is not set up |
