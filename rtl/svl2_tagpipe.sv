@@ -114,7 +114,6 @@ module svl2_tagpipe #(
   localparam int unsigned GrantCountBits = $clog2(Cfg.grant_entries + 1);
   localparam int unsigned RspCountBits = $clog2(Cfg.rsp_slots + 1);
   // internal passes that may enter s1 in a row before the port goes first
-  localparam int unsigned PortLossLimit = svl2_pkg::PortLossLimit;
   localparam int unsigned PortLossBits = $clog2(PortLossLimit + 1);
 
   typedef struct packed {
