@@ -144,7 +144,16 @@ The candidates, in priority order, are:
 4. the port's request.
 
 A candidate whose set is held by an operation in S1 to S4 is skipped, because the tag RAM has no
-bypass. When an operation that may grant enters S1 it reserves a grant entry and a response slot
+bypass. A retry credit pass, which holds no set, competes between the MSHR pass and the
+maintenance step.
+
+The port is never starved by internal passes. A counter in the pipe counts the internal passes
+that enter S1 since the port last entered, and once it reaches ``PortLossLimit`` (4 in
+``svl2_pkg``) the port goes first whenever it offers an operation. The port's offer must not
+depend on which internal pass enters, so while the port is due the pipe leaves entry 0 of its
+busy-set output empty, and the internal pass enters only if the port has nothing to offer. An
+offered port operation therefore loses S1 at most ``PortLossLimit`` times in a row
+(``port_loss_bound_a``). When an operation that may grant enters S1 it reserves a grant entry and a response slot
 of its core. The pipe keeps a counter of each per core. A grant-entry counter starts at
 ``grant_entries`` and regains an entry on each ACK, and a response-slot counter starts at
 ``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation
@@ -266,14 +275,17 @@ are tabulated in the interface specification, section Request outcomes.
      - Line locked by another MSHR
      - With a free wait entry, join the holder's list as ``WAIT_LINE`` for a request lock or
        ``WAIT_VICTIM`` for a victim lock. Otherwise answer RETRY. A replay ignores the lock of
-       its own MSHR.
+       its own MSHR. A request lock whose holder has a ``WAIT_PINNED`` list (``lock_closed``,
+       which counts the list that S4 starts in the same cycle) is joined as ``WAIT_PINNED``.
    * - ``OP_REQ``
      - Hit, no snoop needed
      - Grant from the RAM: data read with the response, row update, grant-table write and PLRU
        touch.
    * - ``OP_REQ``
      - Hit, snoop needed
-     - Allocate an MSHR (a replay takes over its holder) and send the snoop command.
+     - Allocate an MSHR (a replay takes over its holder) and send the snoop command. A replay
+       whose holder has a ``WAIT_PINNED`` list joins that list instead, or is answered RETRY if
+       no wait entry is free.
    * - ``OP_REQ``
      - Miss with a victim way
      - Allocate an MSHR with a fill, write the victim way invalid, move the victim's line,
@@ -393,7 +405,9 @@ counts it. An MSHR is neither freed nor taken over while its victim lock is held
      - Issue ``OP_GRANT`` when the requester has a free grant entry and response slot.
    * - Replay
      - Replay the request-line waiters one at a time in order, as ``OP_REQ`` with the replay
-       flag and a reservation. A waiter that needs a transaction takes over the entry.
+       flag and a reservation. A waiter that needs a transaction takes over the entry, unless
+       the entry has a ``WAIT_PINNED`` waiter. Such an entry is never taken over, so a pinned
+       miss waits for one transaction and one replay of each earlier line waiter at most.
    * - Free
      - Release the request lock. ``WAIT_PINNED`` waiters of the entry are replayed as ordinary
        requests. ``WAIT_VICTIM`` waiters were replayed when the victim lock released.

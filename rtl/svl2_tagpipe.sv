@@ -49,6 +49,7 @@ module svl2_tagpipe #(
     input  logic                                         lock_hit_i,
     input  logic                     [     MshrBits-1:0] lock_idx_i,
     input  logic                                         lock_victim_i,
+    input  logic                                         lock_closed_i,
     // the counts must show every s4 command from the next cycle on; alloc_idx_i and
     // grant_free_idx_i are used in s4
     input  logic                     [MshrCountBits-1:0] free_mshr_count_i,
@@ -123,6 +124,8 @@ module svl2_tagpipe #(
   localparam int unsigned PartBits = idx_bits(Cfg.partitions);
   localparam int unsigned GrantCountBits = $clog2(Cfg.grant_entries + 1);
   localparam int unsigned RspCountBits = $clog2(Cfg.rsp_slots + 1);
+  // internal passes that may enter s1 in a row before the port goes first
+  localparam int unsigned PortLossBits = $clog2(PortLossLimit + 1);
 
   typedef struct packed {
     logic [TagBits-1:0]   tag;
@@ -272,6 +275,9 @@ module svl2_tagpipe #(
   logic                            take_credit;
   logic                            take_scrub;
   logic                            take_port;
+  logic                            port_first;
+  logic        [PortLossBits-1:0]  port_loss_q;
+  logic                            port_due;
   logic                            s1_valid;
   pipe_op_t                        s1_op;
   svl2_line_t                      s1_line;
@@ -406,7 +412,9 @@ module svl2_tagpipe #(
     cmo_cand.fresh = !cmo_step_i.credited;
   end
 
-  // mshr op, then credit pass, then scrub, then port; an op on a set in s2 to s4 waits
+  // mshr op, then maintenance step, then credit pass, then scrub, then port; an op on a set in
+  // s2 to s4 waits. After PortLossLimit internal passes in a row the port goes first when it
+  // has an op.
   assign mshr_credit = mshr_cand.is_io ? io_slot_ok(
       mshr_cand.rsv_rsp
   ) : credit_ok(
@@ -427,17 +435,30 @@ module svl2_tagpipe #(
   assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
   assign port_ok = init_done_q && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
   assign cmo_ok = init_done_q && cmo_step_valid_i && !set_busy(cmo_cand.set);
-  assign take_mshr = mshr_ok;
-  assign take_cmo = cmo_ok && !mshr_ok;
-  assign take_credit = credit_pass_ok && !mshr_ok && !cmo_ok;
-  assign take_scrub = scrub_ok && !mshr_ok && !cmo_ok && !credit_pass_ok;
-  assign take_port = port_ok && !mshr_ok && !cmo_ok && !credit_pass_ok && !scrub_ok;
+  assign port_due = (port_loss_q == PortLossBits'(PortLossLimit));
+  assign port_first = port_due && port_ok;
+  assign take_mshr = mshr_ok && !port_first;
+  assign take_cmo = cmo_ok && !mshr_ok && !port_first;
+  assign take_credit = credit_pass_ok && !mshr_ok && !cmo_ok && !port_first;
+  assign take_scrub = scrub_ok && !mshr_ok && !cmo_ok && !credit_pass_ok && !port_first;
+  assign take_port = port_ok &&
+      (port_first || (!mshr_ok && !cmo_ok && !credit_pass_ok && !scrub_ok));
   assign mshr_op_ready_o = take_mshr;
   assign cmo_step_ready_o = take_cmo;
   assign credit_ready_o = take_credit;
   assign scrub_ready_o = take_scrub;
   assign port_op_ready_o = take_port;
   assign s1_valid = take_mshr || take_cmo || take_credit || take_scrub || take_port;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_loss_q <= '0;
+    end else if (take_port) begin
+      port_loss_q <= '0;
+    end else if ((take_mshr || take_cmo || take_credit || take_scrub) && !port_due) begin
+      port_loss_q <= port_loss_q + 1'b1;
+    end
+  end
 
   // a credited request keeps its reservation while it waits, and the wait entry that it
   // leaves here is reserved again
@@ -466,17 +487,22 @@ module svl2_tagpipe #(
   assign s1_strb = (take_port && port_cand.kind == OP_IO_WRITE) ? port_op_i.strb : '0;
 
   // busy sets
+  // While the port is due, entry 0 is left empty so that the port's offer does not depend on
+  // the internal op, which then enters only if the port has nothing to offer.
   always_comb begin
     busy_set_valid_o = {
       s4_valid_q && s4_op_q.kind != OP_CREDIT,
       s3_valid_q && s3_op_q.kind != OP_CREDIT,
       s2_valid_q && s2_op_q.kind != OP_CREDIT,
-      take_mshr || take_cmo || take_scrub
+      !port_due && (mshr_ok || cmo_ok || (scrub_ok && !credit_pass_ok))
     };
     busy_set_o = '0;
-    busy_set_o[0] = 16'(take_mshr ? mshr_cand.set : scrub_cand.set);
-    if (take_cmo) begin
+    if (mshr_ok) begin
+      busy_set_o[0] = 16'(mshr_cand.set);
+    end else if (cmo_ok) begin
       busy_set_o[0] = 16'(cmo_cand.set);
+    end else begin
+      busy_set_o[0] = 16'(scrub_cand.set);
     end
     busy_set_o[1] = 16'(s2_op_q.set);
     busy_set_o[2] = 16'(s3_op_q.set);
@@ -690,6 +716,7 @@ module svl2_tagpipe #(
       .lock_hit_i     (lock_hit_i),
       .lock_idx_i     (lock_idx_i),
       .lock_victim_i  (lock_victim_i),
+      .lock_closed_i  (lock_closed_i),
       .snp_pending_i  (snp_pending_i),
       .mshr_free_i    (s3_mshr_free),
       .wait_free_i    (s3_wait_free),
@@ -1069,6 +1096,21 @@ module svl2_tagpipe #(
 `ifndef SYNTHESIS
   logic [Cfg.cores-1:0] s4_self_a;
   assign s4_self_a = core_mask(s4_op_q.is_core, s4_op_q.core);
+
+  // port arbitration bound: a port op that could enter loses s1 at most PortLossLimit times
+  logic [PortLossBits:0] port_lost_a;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_lost_a <= '0;
+    end else if (take_port) begin
+      port_lost_a <= '0;
+    end else if (port_ok && port_lost_a <= (PortLossBits + 1)'(PortLossLimit)) begin
+      port_lost_a <= port_lost_a + 1'b1;
+    end
+  end
+  port_loss_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_ok |-> port_lost_a < (PortLossBits + 1)'(PortLossLimit) || take_port);
 
   no_op_before_init_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !s1_valid);
