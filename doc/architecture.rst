@@ -110,13 +110,15 @@ choice is registered and offered to the bank in the next cycle, so a request spe
 in the port before S1, the first as its flit is written into its queue and the second in the
 arbitration register.
 
-Responses and snoops leave each bank through per-core queues. For each core the port picks
-between the two banks' heads round-robin, a whole message at a time, and sends one or two beats
-against the core's RSP or SNP credits. RSP leaves through one output register per core. The
-port sets the RSP ``bank`` field from the bank it took the message from. Snoop responses are buffered whole, ``snprsp_slots`` per core, and passed to their
-bank one per cycle per bank, round-robin over cores. ACKs are buffered, ``ack_slots`` per core,
-and routed by the bank bit of the grant ID. A bank accepts a snoop response and an ACK in every
-cycle.
+Responses and snoops leave each bank through per-core queues. For each core the port picks between
+the two banks' heads round-robin, a whole message at a time, and sends one or two beats against the
+core's RSP or SNP credits. RSP leaves through one output register per core. The port sets the RSP
+``bank`` field from the bank it took the message from. Snoop responses are buffered whole,
+``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores.
+A dirty victim snoop response waits in its slot while the data unit writes a victim line into a
+write-back buffer of its bank, because the write-back buffer RAM has one write port. ACKs are
+buffered, ``ack_slots`` per core, and routed by the bank bit of the grant ID. A bank accepts a
+snoop response and an ACK in every cycle.
 
 Tag pipe
 --------
@@ -454,15 +456,19 @@ for SLVERR or DECERR and a poison flag when the line is in the failed-write tabl
 BREADY stay high once the unit is out of reset.
 
 Its write side holds ``wbufs`` write-back buffers per bank. A buffer is granted to an MSHR that
-asks for one if a pending-write entry is free, and the line enters the pending-write table in
-the next cycle. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data
-winning. When the MSHR reports it done, a buffer with dirty data joins the send queue, and one
-without is freed and its pending entry dropped. Buffers are sent oldest first, with AWID from the
-bank and buffer, and a buffer whose line has an older pending write of the same line waits for
-it. The W beats follow in AW order through a short queue, and the buffer is freed after its last
-W beat. Its address stays in the pending-write table until B. Because an AWID can be reused
-before its B, each entry counts the earlier writes of its ID that are still unanswered, and a B
-response retires the oldest one.
+asks for one if a pending-write entry is free, and the line enters the pending-write table in the
+next cycle. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data winning.
+The lines are kept in a 1R1W RAM per bank with one row per buffer, which takes one line per cycle.
+The bank never writes both kinds in one cycle, because the port holds a dirty victim snoop response
+while the data unit announces a victim line for the next cycle. Each W beat reads its buffer's row,
+and a beat held by WREADY reads it again, because a macro's read data is only valid in the cycle
+after the read. When the MSHR reports it done, a buffer with dirty data joins the send queue, and
+one without is freed and its pending entry dropped. Buffers are sent oldest first, with AWID from
+the bank and buffer, and a buffer whose line has an older pending write of the same line waits for
+it. The W beats follow in AW order through a short queue, and the buffer is freed after its last W
+beat. Its address stays in the pending-write table until B. Because an AWID can be reused before
+its B, each entry counts the earlier writes of its ID that are still unanswered, and a B response
+retires the oldest one.
 
 The failed-write table has ``failed_wr_entries`` entries per bank. A B response with an error,
 or a write that carried poison, enters the line and raises an error event, and the overflow
@@ -551,13 +557,13 @@ against the limit of 12.
 RAM mapping
 -----------
 
-The RAM wrappers keep an array of 4,096 bits or fewer in flops, because the synthesis flow
-refuses larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7`` is
-defined. Each wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo
-and a fixed allowance per tile, and tiles the array by depth and width. The tag and directory
-RAM is 1R1W on the fakeregfile macros, which have one read and one write port. Their write mask
-is not used, since rows are written whole. The data RAM is single-port on the fakeram7 macros,
-which have no write mask, and a line is written whole in one data slot.
+The RAM wrappers keep an array of 4,096 bits or fewer in flops, because the synthesis flow refuses
+larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7`` is defined. Each
+wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo and a fixed
+allowance per tile, and tiles the array by depth and width. The tag and directory RAM and the
+write-back buffer lines are 1R1W on the fakeregfile macros, which have one read and one write port.
+Their write mask is not used, since rows are written whole. The data RAM is single-port on the
+fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
 
 .. list-table:: RAM arrays per bank
    :header-rows: 1
@@ -588,10 +594,20 @@ which have no write mask, and a line is written whole in one data slot.
      - 1,024 by 576
      - ``fakeram7_256x256``
      - 4 deep by 3 wide, 12
+   * - Write-back buffer lines
+     - Full
+     - 8 by 520
+     - ``fakeregfile_32x46``
+     - 1 deep by 12 wide, 12
+   * - Write-back buffer lines
+     - Pnr
+     - 2 by 520
+     - flops
+     -
 
 The small and formal builds are simulated and proved with the wrappers' flop model. MSHR line
-buffers, write-back buffers, the wait pool, grant tables, response slots and queues are register
-arrays outside the RAM wrappers.
+buffers, the wait pool, grant tables, response slots and queues are register arrays outside the
+RAM wrappers.
 
 Reset
 -----

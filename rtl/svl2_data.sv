@@ -18,6 +18,7 @@ module svl2_data #(
     input  logic     [Cfg.cores-1:0] rsp_pop_i,
 
     // victim data to the write-back buffer
+    output logic                                               wbuf_next_o,
     output logic                                               wbuf_valid_o,
     output logic                 [svl2_pkg::MaxWbufIdBits-1:0] wbuf_idx_o,
     output svl2_pkg::svl2_line_t                               wbuf_line_o,
@@ -238,6 +239,7 @@ module svl2_data #(
   end
 
   // victim data and events
+  assign wbuf_next_o = d1_wbuf_valid_q;
   assign wbuf_valid_o = d2_wbuf_valid_q;
   assign wbuf_idx_o = d2_wbuf_q;
   assign wbuf_line_o = d2_rsp_q.line_data;

@@ -125,7 +125,7 @@ module svl2_mem_wbuf
   buf_state_e buf_state_q[Banks][Wbufs];
   pend_idx_t buf_entry_q[Banks][Wbufs];
   logic [Banks-1:0][Wbufs-1:0] buf_snooped_q;
-  svl2_line_t buf_data_q[Banks][Wbufs];
+  logic [Banks-1:0][Wbufs-1:0] buf_poisoned_q;
 
   // pending-write table
   pend_mask_t [Banks-1:0] pend_valid_q;
@@ -150,7 +150,6 @@ module svl2_mem_wbuf
   logic w_valid_q;
   logic w_last_q;
   buf_ref_t w_ref_q;
-  beat_data_t w_data_q;
   logic w_beat_q;
   logic b_valid_q;
   axi_id_t b_id_q;
@@ -292,7 +291,7 @@ module svl2_mem_wbuf
           send_ref.wbuf = send_ref.wbuf | wbuf_idx_t'(i);
           send_entry = send_entry | buf_entry_q[b][i];
           send_line = send_line | pend_line_q[b][buf_entry_q[b][i]];
-          send_poison = send_poison | (buf_data_q[b][i].poison != '0);
+          send_poison = send_poison | buf_poisoned_q[b][i];
         end
       end
     end
@@ -347,7 +346,10 @@ module svl2_mem_wbuf
   // data channel, buffers in address order
   buf_ref_t wq_head;
   logic w_load;
+  logic w_hold;
   logic w_last_fire;
+  buf_ref_t w_read_ref;
+  svl2_line_t [Banks-1:0] buf_rd_line;
   beat_data_t w_beat_data;
 
   svl2_fifo #(
@@ -366,19 +368,11 @@ module svl2_mem_wbuf
   );
 
   assign w_load = !wq_empty && (!w_valid_q || m_axi_wready_i);
+  assign w_hold = w_valid_q && !m_axi_wready_i;
   assign w_last_fire = w_valid_q && m_axi_wready_i && w_last_q;
 
-  always_comb begin
-    w_beat_data = '0;
-    for (int b = 0; b < Banks; b++) begin
-      for (int i = 0; i < Wbufs; i++) begin
-        if ((wq_head.bank == bank_idx_t'(b)) && (wq_head.wbuf == wbuf_idx_t'(i))) begin
-          w_beat_data = w_beat_data | (w_beat_q ? buf_data_q[b][i].data[LineBits-1:BeatBits] :
-              buf_data_q[b][i].data[BeatBits-1:0]);
-        end
-      end
-    end
-  end
+  // a stalled beat reads its row again, because the macro output does not hold
+  assign w_read_ref = w_load ? wq_head : w_ref_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,14 +390,18 @@ module svl2_mem_wbuf
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_load) begin
-      w_data_q <= w_beat_data;
+  always_comb begin
+    w_beat_data = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (w_ref_q.bank == bank_idx_t'(b)) begin
+        w_beat_data = w_last_q ? buf_rd_line[b].data[LineBits-1:BeatBits] :
+            buf_rd_line[b].data[BeatBits-1:0];
+      end
     end
   end
 
   assign m_axi_wvalid_o = w_valid_q;
-  assign m_axi_wdata_o  = w_data_q;
+  assign m_axi_wdata_o  = w_beat_data;
   assign m_axi_wstrb_o  = '1;
   assign m_axi_wlast_o  = w_last_q;
 
@@ -471,15 +469,48 @@ module svl2_mem_wbuf
     end
   end
 
-  // buffer data, l1 snoop data wins over the l2 copy
-  always_ff @(posedge clk_i) begin
+  // buffer data, one write per bank and cycle; l1 snoop data wins over the l2 copy
+  logic [Banks-1:0] buf_wr_en;
+  wbuf_idx_t [Banks-1:0] buf_wr_idx;
+  svl2_line_t [Banks-1:0] buf_wr_line;
+
+  always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      if (wbuf_l2_valid_i[b] && !buf_snooped_q[b][wbuf_l2_idx_i[b]] &&
-          !(wbuf_snp_valid_i[b] && (wbuf_snp_idx_i[b] == wbuf_l2_idx_i[b]))) begin
-        buf_data_q[b][wbuf_l2_idx_i[b]] <= wbuf_l2_data_i[b];
+      buf_wr_en[b]   = wbuf_snp_valid_i[b];
+      buf_wr_idx[b]  = wbuf_snp_idx_i[b];
+      buf_wr_line[b] = wbuf_snp_data_i[b];
+      if (!wbuf_snp_valid_i[b] && wbuf_l2_valid_i[b] && !buf_snooped_q[b][wbuf_l2_idx_i[b]]) begin
+        buf_wr_en[b]   = 1'b1;
+        buf_wr_idx[b]  = wbuf_l2_idx_i[b];
+        buf_wr_line[b] = wbuf_l2_data_i[b];
       end
-      if (wbuf_snp_valid_i[b]) begin
-        buf_data_q[b][wbuf_snp_idx_i[b]] <= wbuf_snp_data_i[b];
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_buf_ram
+    svl2_sram_1r1w #(
+        .Depth(Wbufs),
+        .Width($bits(svl2_line_t))
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  ((w_load || w_hold) && (w_read_ref.bank == bank_idx_t'(b))),
+        .rd_addr_i(w_read_ref.wbuf),
+        .rd_data_o(buf_rd_line[b]),
+        .wr_en_i  (buf_wr_en[b]),
+        .wr_addr_i(buf_wr_idx[b]),
+        .wr_data_i(buf_wr_line[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_poisoned_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (buf_wr_en[b]) begin
+          buf_poisoned_q[b][buf_wr_idx[b]] <= (buf_wr_line[b].poison != '0);
+        end
       end
     end
   end
@@ -706,6 +737,10 @@ module svl2_mem_wbuf
     done_to_filling_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wbuf_done_valid_i[b] |-> (buf_state_q[b][wbuf_done_idx_i[b]] == BUF_FILL));
+    // the port holds snoop responses back while the data unit writes a victim line
+    one_buffer_write_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wbuf_l2_valid_i[b] && wbuf_snp_valid_i[b] |-> (wbuf_l2_idx_i[b] == wbuf_snp_idx_i[b]));
     leave_valid_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (leave[b] & ~pend_valid_q[b]) == '0);
   end

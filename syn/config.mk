@@ -35,11 +35,12 @@ ifeq ($(SVL2_BUILD),pnr)
 endif
 
 # the RAM wrappers pick one macro kind per array from its depth and width, so each build
-# lists exactly the kinds it instantiates (data RAM, then tag RAM)
+# lists exactly the kinds it instantiates (data RAM, tag RAM, then write-back buffers); the
+# pnr build keeps its write-back buffers in flops
 ifeq ($(SVL2_BUILD),pnr)
   SVL2_MACROS = fakeram7_256x256 fakeregfile_128x64
 else
-  SVL2_MACROS = fakeram7_2048x39 fakeregfile_128x64
+  SVL2_MACROS = fakeram7_2048x39 fakeregfile_128x64 fakeregfile_32x46
 endif
 export ADDITIONAL_LEFS = $(foreach macro,$(SVL2_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SVL2_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -567,13 +567,15 @@ module tb_mem
         int w;
         w = (start + k) % Wbufs;
         if (buf_busy[b][w] && (buf_rec[b][w] >= 0) && !recs[buf_rec[b][w]].done) begin
-          if (buf_script[b][w].want_l2 && !l2_used && chance(p_buf_step)) begin
+          if (buf_script[b][w].want_l2 && !l2_used && chance(p_buf_step) && !snp_used) begin
             wbuf_l2_valid[b] = 1'b1;
             wbuf_l2_idx[b] = WbufBits'(w);
             wbuf_l2_data[b] = buf_script[b][w].l2_data;
             l2_used = 1'b1;
           end
-          if (buf_script[b][w].want_snp && !snp_used && chance(p_buf_step)) begin
+          // the bank writes victim data and snoop data in one cycle only into one buffer
+          if (buf_script[b][w].want_snp && !snp_used && chance(p_buf_step) &&
+              (!l2_used || (wbuf_l2_idx[b] == WbufBits'(w)))) begin
             wbuf_snp_valid[b] = 1'b1;
             wbuf_snp_idx[b] = WbufBits'(w);
             wbuf_snp_data[b] = buf_script[b][w].snp_data;
