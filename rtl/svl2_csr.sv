@@ -110,19 +110,26 @@ module svl2_csr
     end
   end
 
-  // apb decode
-  assign access = apb_psel_i && apb_penable_i && ready_q;
-  assign wr_access = access && apb_pwrite_i;
-  assign rd_access = access && !apb_pwrite_i;
-
-  assign apb_pready_o = ready_q;
-
-  logic [2:0] word_index;
-  assign word_index = apb_paddr_i[4:2];
-
   function automatic logic in_block(logic [11:0] addr, logic [11:0] base, int unsigned count);
     return (addr >= base) && (addr < base + 12'(4 * count)) && (addr[1:0] == 2'b00);
   endfunction
+
+  // a PART_MSHR write waits one cycle while its minimum-sum check is registered
+  logic mshr_write;
+  logic mshr_checked_q;
+
+  assign mshr_write = apb_psel_i && apb_penable_i && apb_pwrite_i && in_block(
+      apb_paddr_i, AddrPartMshr, NumParts
+  );
+
+  // apb decode
+  assign apb_pready_o = ready_q && !(mshr_write && !mshr_checked_q);
+  assign access = apb_psel_i && apb_penable_i && apb_pready_o;
+  assign wr_access = access && apb_pwrite_i;
+  assign rd_access = access && !apb_pwrite_i;
+
+  logic [2:0] word_index;
+  assign word_index = apb_paddr_i[4:2];
 
   always_comb begin
     for (int unsigned p = 0; p < NumParts; p++) begin
@@ -182,25 +189,49 @@ module svl2_csr
   // mshr limits: one mshr per bank always stays outside the minimums
   logic [7:0] wr_min;
   logic [7:0] wr_max;
+  logic [11:0] min_total;
+  logic [11:0] min_total_q;
   logic [11:0] min_sum;
+  logic mshr_check;
+  logic mshr_ok_q;
   logic mshr_ok;
   logic bw_ok;
 
   assign wr_min = apb_pwdata_i[7:0];
   assign wr_max = apb_pwdata_i[15:8];
 
+  // the total trails a PART_MSHR write by one cycle, which the next access phase cannot meet
   always_comb begin
-    min_sum = 12'(wr_min);
+    min_total = '0;
     for (int unsigned p = 0; p < NumParts; p++) begin
-      if (word_index != 3'(p)) begin
-        min_sum = min_sum + 12'(part_mshr_min_q[p]);
-      end
+      min_total = min_total + 12'(part_mshr_min_q[p]);
     end
   end
 
-  assign mshr_ok = (wr_min <= wr_max) && (wr_max != '0) && (32'(wr_max) <= Cfg.mshrs) &&
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_total_q <= '0;
+    end else begin
+      min_total_q <= min_total;
+    end
+  end
+
+  assign min_sum = min_total_q - 12'(part_mshr_min_q[word_index]) + 12'(wr_min);
+  assign mshr_check = (wr_min <= wr_max) && (wr_max != '0) && (32'(wr_max) <= Cfg.mshrs) &&
       (32'(min_sum) <= Cfg.mshrs - 1);
-  assign bw_ok = (32'(apb_pwdata_i[8:0]) <= MaxTokens) && (apb_pwdata_i[31:16] != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_checked_q <= 1'b0;
+      mshr_ok_q <= 1'b0;
+    end else begin
+      mshr_checked_q <= mshr_write && !mshr_checked_q;
+      mshr_ok_q <= mshr_check;
+    end
+  end
+
+  assign mshr_ok = mshr_ok_q;
+  assign bw_ok   = (32'(apb_pwdata_i[8:0]) <= MaxTokens) && (apb_pwdata_i[31:16] != '0);
 
   // writable offsets and refused values
   always_comb begin
@@ -387,7 +418,12 @@ module svl2_csr
 
 `ifndef SYNTHESIS
   pready_after_reset_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> apb_pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !(mshr_write && !mshr_checked_q) |-> apb_pready_o);
+  mshr_write_one_wait_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mshr_write && !apb_pready_o |=> mshr_write && apb_pready_o);
   penable_after_psel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_penable_i |-> apb_psel_i);
   part_ways_nonzero_a :

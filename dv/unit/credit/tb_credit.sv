@@ -416,6 +416,9 @@ module tb_credit
 
   apb_t apb_q[$];
   int apb_phase;
+  // a PART_MSHR write completes after one wait state, every other access at once
+  bit apb_done;
+  int apb_waits;
   apb_t apb_cur;
   logic [31:0] apb_last_rdata;
   bit apb_last_err;
@@ -642,7 +645,17 @@ module tb_credit
     end
 
     // apb access phase
+    apb_done = 0;
     if (apb_phase == 2) begin
+      bit mshr_write = apb_cur.write && apb_cur.addr >= AddrPartMshr &&
+          apb_cur.addr < AddrPartMshr + 32;
+      check(apb_pready == (!mshr_write || apb_waits == 1), $sformatf(
+            "access to %h: PREADY %0d after %0d wait states", apb_cur.addr, apb_pready, apb_waits));
+      apb_done = apb_pready;
+      if (!apb_pready) apb_waits++;
+      if (mshr_write && apb_done) covered("mshr_write_wait");
+    end
+    if (apb_done) begin
       int idx = (int'(apb_cur.addr) >> 2) & 7;
       bit ok;
       logic [31:0] exp_rd = '0;
@@ -769,7 +782,7 @@ module tb_credit
     end
 
     if (pause > 0) pause--;
-    if (apb_phase == 2 && apb_cur.write && !apb_pslverr) begin
+    if (apb_done && apb_cur.write && !apb_pslverr) begin
       int idx = (int'(apb_cur.addr) >> 2) & 7;
       if (apb_cur.addr >= AddrPartMshr && apb_cur.addr < AddrPartMshr + 32) begin
         min_r[idx] = int'(apb_cur.data[7:0]);
@@ -780,7 +793,7 @@ module tb_credit
         burst_r[idx] = int'(apb_cur.data[31:16]);
       end
     end
-    if (apb_phase == 2) begin
+    if (apb_done) begin
       apb_last_rdata = apb_prdata;
       apb_last_err   = apb_pslverr;
     end
@@ -971,10 +984,11 @@ module tb_credit
         if (apb_q.size() > 0 && rst_n) begin
           apb_cur   = apb_q.pop_front();
           apb_phase = 1;
+          apb_waits = 0;
         end
       end
       1: apb_phase = 2;
-      default: apb_phase = 0;
+      default: apb_phase = apb_done ? 0 : 2;
     endcase
     apb_psel <= (apb_phase != 0);
     apb_penable <= (apb_phase == 2);
@@ -1357,6 +1371,7 @@ module tb_credit
 
   string required[$] = '{
       "credit",
+      "mshr_write_wait",
       "credit_wait_room",
       "credited_alloc",
       "credited_wait",
