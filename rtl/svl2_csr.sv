@@ -359,6 +359,16 @@ module svl2_csr
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
+  // the drop pulse comes from the scrub queue's compaction logic, so it is counted a cycle late
+  logic [Cfg.banks-1:0] scrub_drop_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_drop_q <= '0;
+    end else begin
+      scrub_drop_q <= scrub_drop_i;
+    end
+  end
+
   logic [1:0] corr_step;
   logic [1:0] drop_step;
   always_comb begin
@@ -366,7 +376,7 @@ module svl2_csr
     drop_step = '0;
     for (int unsigned b = 0; b < Cfg.banks; b++) begin
       corr_step = corr_step + 2'(corr_err_i[b]);
-      drop_step = drop_step + 2'(scrub_drop_i[b]);
+      drop_step = drop_step + 2'(scrub_drop_q[b]);
     end
   end
 
