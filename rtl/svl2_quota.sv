@@ -69,16 +69,28 @@ module svl2_quota #(
       !adm_s4_i.wait_entry;
   assign s4_move = adm_s4_i.takeover && charged_q[s4_mshr];
 
+  // releases are counted by a tree of pairwise sums, which keeps the chain into the flags short
+  localparam int unsigned DecTerms = Cfg.mshrs + 2;
+
   always_comb begin
     for (int unsigned p = 0; p < Parts; p++) begin
+      logic [DecTerms-1:0][UseBits:0] terms;
       inc[p] = 2'(rsv_valid_i && pidx(rsv_part_i) == PartBits'(p)) +
           2'(s4_charge && pidx(adm_s4_i.part) == PartBits'(p));
-      dec[p] = (UseBits + 1)'(s4_unused && pidx(adm_s4_i.part) == PartBits'(p)) +
-          (UseBits + 1)'(s4_move && pidx(part_q[s4_mshr]) == PartBits'(p));
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-        dec[p] = dec[p] +
-            (UseBits + 1)'(release_i[m] && charged_q[m] && pidx(part_q[m]) == PartBits'(p));
+        terms[m] = (UseBits + 1)'(release_i[m] && charged_q[m] && pidx(part_q[m]) == PartBits'(p));
       end
+      terms[Cfg.mshrs]   = (UseBits + 1)'(s4_unused && pidx(adm_s4_i.part) == PartBits'(p));
+      terms[Cfg.mshrs+1] = (UseBits + 1)'(s4_move && pidx(part_q[s4_mshr]) == PartBits'(p));
+      for (int unsigned count = DecTerms; count > 1; count = (count + 1) >> 1) begin
+        for (int unsigned i = 0; i < (count >> 1); i++) begin
+          terms[i] = terms[2*i] + terms[2*i+1];
+        end
+        if (count[0]) begin
+          terms[count>>1] = terms[count-1];
+        end
+      end
+      dec[p] = terms[0];
     end
   end
 
@@ -88,12 +100,11 @@ module svl2_quota #(
   logic [Parts-1:0][  Steps-1:0] below_max_d;
   logic [Steps-1:0]              margin_d;
 
+  // the mshrs taken by used and unused minimums are the sum of max(use, min) over the
+  // partitions, added as a tree
   always_comb begin
-    wide_t used_sum;
-    wide_t unused_sum;
+    wide_t [Parts-1:0] held;
     wide_t margin;
-    used_sum   = '0;
-    unused_sum = '0;
     for (int unsigned p = 0; p < Parts; p++) begin
       wide_t use_next;
       wide_t min_value;
@@ -106,12 +117,17 @@ module svl2_quota #(
         below_min_d[p][k] = use_next + wide_t'(k) < min_value;
         below_max_d[p][k] = use_next + wide_t'(k) < max_value;
       end
-      used_sum = used_sum + use_next;
-      if (below_min_d[p][0]) begin
-        unused_sum = unused_sum + min_value - use_next;
+      held[p] = below_min_d[p][0] ? min_value : use_next;
+    end
+    for (int unsigned count = Parts; count > 1; count = (count + 1) >> 1) begin
+      for (int unsigned i = 0; i < (count >> 1); i++) begin
+        held[i] = held[2*i] + held[2*i+1];
+      end
+      if (count[0]) begin
+        held[count>>1] = held[count-1];
       end
     end
-    margin = wide_t'(Cfg.mshrs) - used_sum - unused_sum;
+    margin = wide_t'(Cfg.mshrs) - held[0];
     for (int unsigned k = 0; k < Steps; k++) begin
       margin_d[k] = margin > wide_t'(k);
     end
