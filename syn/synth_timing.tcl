@@ -11,12 +11,8 @@ set report [open $::env(SVL2_REPORT) w]
 # flattening keeps the hierarchy in dotted names, for example
 # g_bank[0].u_bank.u_tagpipe.s2_valid_q; a unit is the first level below the top, or the
 # level below the block inside a generate scope, with the scope index folded
-proc unit_of {pin} {
-  if {[get_property $pin is_port]} {
-    return "(port)"
-  }
-  set name [string map {\\ {}} [get_full_name [get_cells -of_objects $pin]]]
-  set scopes [lrange [split $name .] 0 end-1]
+proc unit_of_instance {name} {
+  set scopes [lrange [split [string map {\\ {}} $name] .] 0 end-1]
   if {[llength $scopes] == 0} {
     return $::env(SVL2_TOP)
   }
@@ -25,6 +21,13 @@ proc unit_of {pin} {
     return [join [concat [list $first] [lrange $scopes 1 2]] .]
   }
   return [lindex $scopes 0]
+}
+
+proc unit_of {pin} {
+  if {[get_property $pin is_port]} {
+    return "(port)"
+  }
+  return [unit_of_instance [get_full_name [get_cells -of_objects $pin]]]
 }
 
 # flop names carry the yosys cell type ($_DFF_PN0_), which is dropped
@@ -89,6 +92,66 @@ foreach name [lsort [array names macros]] {
 }
 puts $report [format "%-28s %10d" "macros" $macro_total]
 puts $report [format "%-28s %10.1f" "standard cell area (um2)" $standard_area]
+puts $report ""
+
+# cells and flops by unit, banks summed. Flattening names only flops and macros, so a logic
+# cell is counted for the unit whose flop, macro or output port inputs it reaches, or as shared
+# when it reaches several units.
+array set unit_ends {}
+array set unit_flops {}
+array set owner {}
+array set fixed {}
+foreach cell [all_registers -cells] {
+  set fixed([get_full_name $cell]) flop
+}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {[get_property [get_lib_cells -of_objects $cell] is_memory]} {
+    set fixed($name) macro
+  }
+  if {[info exists fixed($name)]} {
+    set unit [unit_of_instance $name]
+    lappend unit_ends($unit) $cell
+    set owner($name) $unit
+    if {![info exists unit_flops($unit)]} {
+      set unit_flops($unit) 0
+    }
+    if {$fixed($name) eq "flop"} {
+      incr unit_flops($unit)
+    }
+  }
+}
+set unit_ends((port)) {}
+set unit_flops((port)) 0
+foreach unit [array names unit_ends] {
+  if {$unit eq "(port)"} {
+    set pins [all_outputs]
+  } else {
+    set pins [get_pins -of_objects $unit_ends($unit) -filter "direction == input"]
+  }
+  foreach cell [get_fanin -to $pins -flat -only_cells] {
+    set name [get_full_name $cell]
+    if {![info exists owner($name)]} {
+      set owner($name) $unit
+    } elseif {$owner($name) ne $unit && ![info exists fixed($name)]} {
+      set owner($name) "(shared)"
+    }
+  }
+}
+array set unit_cells {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set unit [expr {[info exists owner($name)] ? $owner($name) : "(unconnected)"}]
+  incr unit_cells($unit)
+  if {![info exists unit_flops($unit)]} {
+    set unit_flops($unit) 0
+  }
+}
+puts $report "cells and flops by unit, banks summed"
+puts $report [format "%-34s %10s %10s" "unit" "cells" "flops"]
+foreach unit [lsort [array names unit_cells]] {
+  puts $report [format "%-34s %10d %10d" $unit $unit_cells($unit) $unit_flops($unit)]
+}
 puts $report ""
 
 # the largest delay of one cell on the path; before placement a net to many macro pins is
