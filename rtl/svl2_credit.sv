@@ -1,5 +1,5 @@
 module svl2_credit #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     localparam int unsigned MshrCountBits = $clog2(Cfg.mshrs + 1),
     localparam int unsigned WaitCountBits = $clog2(Cfg.wait_entries + 1)
 ) (

@@ -1,5 +1,5 @@
 module svl2_data #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     parameter type data_cmd_t = svl2_pkg::svl2_data_cmd_t,
     parameter type rsp_msg_t = svl2_pkg::svl2_rsp_msg_t,
     localparam int unsigned SetBits = svl2_pkg::idx_bits(Cfg.sets),

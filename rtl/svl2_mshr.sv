@@ -1,5 +1,5 @@
 module svl2_mshr #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     parameter type mshr_cmd_t = svl2_pkg::svl2_mshr_cmd_t,
     parameter type mshr_op_t = svl2_pkg::svl2_mshr_op_t,
     localparam int unsigned MshrBits = svl2_pkg::idx_bits(Cfg.mshrs),

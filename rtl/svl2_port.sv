@@ -1,5 +1,5 @@
 module svl2_port #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     parameter type req_t = svl2_pkg::svl2_req_t,
     parameter type rsp_t = svl2_pkg::svl2_rsp_t,
     parameter type snp_t = svl2_pkg::svl2_snp_t,

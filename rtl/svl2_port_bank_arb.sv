@@ -1,7 +1,7 @@
 module svl2_port_bank_arb
   import svl2_pkg::*;
 #(
-    parameter svl2_cfg_t Cfg = CfgFull
+    parameter svl2_cfg_t Cfg = CfgDefault
 ) (
     input logic clk_i,
     input logic rst_ni,

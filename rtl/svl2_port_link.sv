@@ -1,7 +1,7 @@
 module svl2_port_link
   import svl2_pkg::*;
 #(
-    parameter svl2_cfg_t Cfg = CfgFull,
+    parameter svl2_cfg_t Cfg = CfgDefault,
     parameter type req_t = svl2_req_t,
     parameter type rsp_t = svl2_rsp_t,
     parameter type snp_t = svl2_snp_t,

@@ -1,5 +1,5 @@
 module svl2_quota #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     localparam int unsigned MshrBits = svl2_pkg::idx_bits(Cfg.mshrs)
 ) (
     input logic clk_i,

@@ -1,5 +1,5 @@
 module svl2_snoop #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     parameter int unsigned BankIndex = 0,
     parameter type snp_t = svl2_pkg::svl2_snp_t,
     parameter type snprsp_msg_t = svl2_pkg::svl2_snprsp_msg_t,

@@ -1,5 +1,5 @@
 module svl2_tagpipe #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     parameter int unsigned Bank = 0,
     localparam int unsigned SetBits = svl2_pkg::idx_bits(Cfg.sets),
     localparam int unsigned WayBits = svl2_pkg::idx_bits(Cfg.ways),

@@ -1,5 +1,5 @@
 module svl2_tokens #(
-    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgDefault,
     localparam int unsigned WbufBits = svl2_pkg::idx_bits(Cfg.wbufs)
 ) (
     input logic clk_i,

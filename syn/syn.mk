@@ -2,8 +2,8 @@ FLOW_HOME ?= /opt/orfs/flow
 OPENSTA ?= sta
 OPENROAD ?= openroad
 
-# SYN_TOP names a unit to run it alone at its default (full) parameters; SYN_BUILD=pnr
-# synthesizes the layout build instead of the full one
+# SYN_TOP names a unit to run it alone at its default parameters, those of the build;
+# SYN_BUILD=pnr synthesizes the layout build instead of the full one
 SYN_TOP ?= svl2_top
 SYN_BUILD ?= full
 SYN_NAME = $(SYN_TOP)_$(SYN_BUILD)
@@ -19,7 +19,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 # liberty files of one corner, as the flow resolves them
 syn_libs = $$($(SYN_FLOW) SVL2_BUILD=$(1) print-$(2)_LIB_FILES | sed -n 's/^$(2)_LIB_FILES: //p')
 
-.PHONY: synth synth-timing pnr pnr-report
+.PHONY: synth synth-timing pnr pnr-unit pnr-report
 
 synth:
 	@mkdir -p $(SYN_DIR)
@@ -40,8 +40,19 @@ synth-timing:
 	  > $(SYN_DIR)/synth_$(SYN_NAME).log 2>&1 || { tail -20 $(SYN_DIR)/synth_$(SYN_NAME).log; exit 1; }
 	@cat $(SYN_DIR)/synth_$(SYN_NAME).rpt
 
-# layout of the pnr build; runs for an hour or more and never in ci
+# layout of the pnr build, unit by unit, because the whole block is far above the 40,000
+# cells of one layout run; each unit is its own top at the pnr parameters, from the same config
+# and SDC. The port is laid out as its links and bank arbiters, because it is above the limit
+# as one unit. Runs for hours and never in ci; PNR_UNITS=svl2_csr runs one unit.
+PNR_UNITS ?= svl2_csr svl2_tokens svl2_quota svl2_credit svl2_snoop svl2_mshr svl2_tagpipe \
+  svl2_data svl2_mem svl2_port_bank_arb svl2_port_link
+
 pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$unit || exit 1; \
+	done
+
+pnr-unit:
 	@mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) SVL2_BUILD=pnr finish
 	@$(MAKE) --no-print-directory pnr-report
