@@ -56,7 +56,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
 | `make model` | rumur models of the message protocol and the tag pipe (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
-| `make pnr` | layout of the 128 KiB, 8-way build (outside CI) |
+| `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
 
 The test command is `make ci`. On an 8-core machine it takes about 21 minutes, most of it in the
 planted-fault runs and the top-level tests.
@@ -91,14 +91,73 @@ planted-fault runs and the top-level tests.
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.371 | `make test`, stream_retry_full |
-| full build, standard cells and macros | | 550,838 cells, 192 macros | `make synth` |
-| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -895 ps | `make synth` |
-| pnr build, standard cells | under 40,000 for a whole-block layout | 214,154 | `make synth SYN_BUILD=pnr` |
+| full build, standard cells and macros | | 374,624 cells, 240 macros | `make synth` |
+| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -915.5 ps, 2,632 failing endpoints | `make synth` |
+| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 214,796 cells, 34 macros | `make synth SYN_BUILD=pnr` |
+| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -598 ps | `make synth SYN_BUILD=pnr` |
 
-The synthesis figures come from one run on a snapshot of the tree taken while the partition units
-were being added, with `SYNTH_MEMORY_MAX_BITS=8320` (see the known issues). Layout was run on svl2_csr alone to
-check the flow: every net routed, no router DRC violation, and setup and hold slack positive
-at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid out.
+The full-build figures come from `make synth JOBS=2` on the tree with the write-back buffer
+lines and the MSHR line data in RAM wrappers and with the PART_MSHR, scrub drop and quota fixes,
+at the flow's memory limit of 4,096 bits. The same command on the tree before those changes,
+which needed `SYNTH_MEMORY_MAX_BITS=8320`, gave 553,343 cells, 192 macros and a worst slack of
+-1,079 ps with 4,067 failing endpoints. The pnr figures come from `make synth SYN_BUILD=pnr
+JOBS=2` on the tree before those changes and were not repeated after them. In the pnr build the
+moved arrays are under 4,096 bits and stay in flops, and its three failing paths (the PSLVERR
+decode, the quota margin and the scrub drop counter) are the ones fixed in the full build. Each
+synthesis run takes about 47 minutes on two cores. Layout was run once on svl2_csr alone, on an
+earlier tree, to check the flow: every net routed, no router DRC violation, and setup and hold
+slack positive at both corners. No other unit has been laid out, and the unit-by-unit
+`make pnr` has not been run.
+
+The ten worst endpoints of the full build, one per register, are these. The step column is the
+largest single delay on the path. Before placement a net into many macro pins has no buffers,
+and that one net then costs 1.2 to 1.9 ns.
+
+| rank | slack (ps) | step (ps) | from | to |
+|---|---|---|---|---|
+| 1 | -915.5 | 1,180 | u_tagpipe, S1 input arbiter | u_tagpipe, s2_op_q, through the tag RAM read address (36 macros) |
+| 2 | -522.7 | 1,180 | u_tagpipe, S1 input arbiter | u_tagpipe, tag RAM read address |
+| 3 | -519.0 | 1,936 | u_tagpipe, s4_valid_q | u_data, data RAM enable (60 macros) |
+| 4 | -275.5 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_entry_q |
+| 5 | -269.3 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_line_o |
+| 6 | -269.1 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_way_o |
+| 7 | -269.1 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_set_o |
+| 8 | -197.3 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_live_q |
+| 9 | -179.4 | 1,936 | u_tagpipe, s4_valid_q | u_csr, scrub_drop_q |
+| 10 | 80.0 | 69 | port apb_paddr_i | port apb_prdata_o |
+
+By unit, 2,256 failing endpoints are in u_data (worst -519.0 ps), 374 in u_tagpipe (worst
+-915.5 ps) and 2 in u_csr (worst -179.4 ps). The worst path of each of these units crosses one
+of the two unbuffered macro nets. The S2 tag compare and victim choice meet timing with 684 ps to
+spare at s3_entry_q, measured on the netlist before the changes.
+
+The cells and flops of the pnr build by unit, banks summed, are these. A logic cell counts for
+the unit whose flops, macros or output ports it feeds, and as shared when it feeds several units
+(`make synth SYN_BUILD=pnr`, report step of `syn/synth_timing.tcl`).
+
+| unit | cells | flops |
+|---|---|---|
+| u_port | 46,003 | 9,084 |
+| u_data, two banks | 43,135 | 7,660 |
+| u_tagpipe, two banks | 29,404 | 5,222 |
+| u_mshr, two banks | 29,014 | 5,666 |
+| u_mem | 21,263 | 3,713 |
+| u_snoop, two banks | 14,260 | 2,108 |
+| u_quota, two banks | 6,773 | 186 |
+| u_credit, two banks | 5,089 | 908 |
+| u_csr | 4,903 | 1,306 |
+| u_tokens | 3,810 | 269 |
+| shared by several units | 8,151 | 0 |
+| output ports only | 2,768 | 0 |
+| svl2_bank wrapper | 8 | 8 |
+| no load | 249 | 0 |
+| total, macros included | 214,830 | 36,130 |
+
+The block is more than five times the 40,000 cells of one layout run, and the port and both
+data units are above it as well, so `make pnr` lays out svl2_csr, svl2_tokens, svl2_quota,
+svl2_credit, svl2_snoop, svl2_mshr, svl2_tagpipe, svl2_data, svl2_mem, svl2_port_bank_arb and
+svl2_port_link one at a time at the pnr sizes, from the one config and SDC. The glue of
+svl2_port, svl2_bank and svl2_top is not laid out.
 
 ## Known issues
 
@@ -110,9 +169,8 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
 | stream_dirty_full | 0.444 lines per cycle against 0.5; the MSHR lifetime of about 72 cycles at 50 cycles of memory latency limits a clean stream to the same figure |
 | stream_retry_full | 0.371 lines per cycle against 0.5 with retries in the loop |
-| timing | `make synth` misses 333 MHz by 895 ps; the worst paths are the S2 compare and victim choice in the tag pipe, the APB PSLVERR decode of the minimum-sum check, the S3 to quota chain, unbuffered macro nets, and the scrub drop pulse into the register file counter; no fix has been made yet |
-| synthesis memory limit | the write-back buffer data array of svl2_mem is 8,320 bits, over the flow's 4,096-bit limit, so `make synth` needs `SYNTH_MEMORY_MAX_BITS=8320` |
-| area of the pnr build | 214,154 cells, so neither a whole-block layout nor the 40,000-cell limit is met; layout unit by unit is not set up |
+| timing | `make synth` misses 333 MHz by 915.5 ps before placement; the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address (36 macros) or the S4 data command into the data RAM enables (60 macros); registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
+| area of the pnr build | 214,796 cells, so a whole-block layout is out of reach; `make pnr` lays out the units one by one, but only svl2_csr has been laid out |
 | coverage | the coverage target (90% of lines and branches) is not built |
 | poisoned words | a single-bit error on a poisoned word is miscorrected into a clean word in 16 of the 72 bit positions (the reserved check pattern cannot be protected) |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
