@@ -172,7 +172,6 @@ svl2_port, svl2_bank and svl2_top is not laid out.
 | timing | `make synth` misses 333 MHz by 915.5 ps before placement; the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address (36 macros) or the S4 data command into the data RAM enables (60 macros); registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
 | area of the pnr build | 214,796 cells, so a whole-block layout is out of reach; `make pnr` lays out the units one by one, but only svl2_csr has been laid out |
 | coverage | the coverage target (90% of lines and branches) is not built |
-| poisoned words | a single-bit error on a poisoned word is miscorrected into a clean word in 16 of the 72 bit positions (the reserved check pattern cannot be protected) |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
 | protocol models | `make model` does not finish: svl2_protocol explored 11.6 million states with 1.8 million still queued at its limit and found no error, and svl2_pipe also reached its limit; both must be cut down to finish within five minutes |
 | formal | `make formal` passes eight proofs (six unbounded, the bank invariants to depth 24, a response bound to depth 28) but is not yet part of CI; the depth-24 bank proof does not reach a WriteBack completion, a dataless CleanUnique grant or a dirty victim write-back, the depth-28 bound covers only requests taken in the first cycles after the invalidation walk, so a grant within a bound is not proved in general, and there is no proof of the whole top |
