@@ -103,7 +103,8 @@ which needed `SYNTH_MEMORY_MAX_BITS=8320`, gave 553,343 cells, 192 macros and a 
 -1,079 ps with 4,067 failing endpoints. The pnr figures come from `make synth SYN_BUILD=pnr
 JOBS=2` on the tree before those changes and were not repeated after them. In the pnr build the
 moved arrays are under 4,096 bits and stay in flops, and its three failing paths (the PSLVERR
-decode, the quota margin and the scrub drop counter) are the ones fixed in the full build. Each
+decode, the quota margin and the scrub drop counter) are the ones that the fixes address, which
+has not been measured in that build. Each
 synthesis run takes about 47 minutes on two cores. Layout was run once on svl2_csr alone, on an
 earlier tree, to check the flow: every net routed, no router DRC violation, and setup and hold
 slack positive at both corners. No other unit has been laid out, and the unit-by-unit
