@@ -115,10 +115,8 @@ the two banks' heads round-robin, a whole message at a time, and sends one or tw
 core's RSP or SNP credits. RSP leaves through one output register per core. The port sets the RSP
 ``bank`` field from the bank it took the message from. Snoop responses are buffered whole,
 ``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores.
-A dirty snoop response waits in its slot for a cycle in which its bank's line RAM has no other
-write. The response to a request snoop waits while a fill beat for the bank arrives from R, and the
-response to a victim snoop waits while the data unit writes a victim line into a write-back buffer,
-because the MSHR line RAM and the write-back buffer RAM have one write port each. ACKs are
+A dirty victim snoop response waits in its slot while the data unit writes a victim line into a
+write-back buffer of its bank, because the write-back buffer RAM has one write port. ACKs are
 buffered, ``ack_slots`` per core, and routed by the bank bit of the grant ID. A bank accepts a
 snoop response and an ACK in every cycle.
 
@@ -319,14 +317,9 @@ MSHRs
 -----
 
 Each bank has ``mshrs`` MSHRs. An entry holds the request, its way, the victim record (line,
-presence, dirty, exclusive, partition), the index of its write-back buffer and a row of the line
-RAM that receives the fill beats and the dirty data of request snoops. Free entries are allocated
-lowest first.
-
-The line RAM is 1R1W and split into two halves, one per beat, so a fill beat writes only its own
-half and a snoop's line writes both. A fill beat and snoop data never arrive together, because the
-port holds the snoop response back. The RAM is read when the tag pipe takes a pass, and the line
-joins the pass in S2 on its way to S4.
+presence, dirty, exclusive, partition), the index of its write-back buffer and a line buffer that
+receives the fill beats and the dirty data of request snoops. Free entries are allocated lowest
+first.
 
 An MSHR locks its request line for its whole life, and its victim line from allocation until
 every victim snoop is answered and the victim's dirty L2 data is in the write-back buffer. The
@@ -567,11 +560,10 @@ RAM mapping
 The RAM wrappers keep an array of 4,096 bits or fewer in flops, because the synthesis flow refuses
 larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7`` is defined. Each
 wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo and a fixed
-allowance per tile, and tiles the array by depth and width. The tag and directory RAM, the
-write-back buffer lines and the MSHR line data are 1R1W on the fakeregfile macros, which have one
-read and one write port. Their write mask is not used, since rows are written whole, and the MSHR
-line RAM is split by beat instead. The data RAM is single-port on the fakeram7 macros, which have
-no write mask, and a line is written whole in one data slot.
+allowance per tile, and tiles the array by depth and width. The tag and directory RAM and the
+write-back buffer lines are 1R1W on the fakeregfile macros, which have one read and one write port.
+Their write mask is not used, since rows are written whole. The data RAM is single-port on the
+fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
 
 .. list-table:: RAM arrays per bank
    :header-rows: 1
@@ -612,22 +604,10 @@ no write mask, and a line is written whole in one data slot.
      - 2 by 520
      - flops
      -
-   * - MSHR line data, two halves
-     - Full
-     - 16 by 260, twice
-     - ``fakeregfile_32x46``
-     - 1 deep by 6 wide, twice, 12
-   * - MSHR line data, two halves
-     - Pnr
-     - 4 by 260, twice
-     - flops
-     -
 
-The small and formal builds are simulated and proved with the wrappers' flop model. The wait pool,
-grant tables, response slots, the port's write and snoop response slots and the queues are register
-arrays outside the RAM wrappers. Each of them is under 4,096 bits. The response slots of a bank are
-four separate queues of ``rsp_slots`` lines, one per core, that the four links read in the same
-cycle, so one shared RAM would need four read ports.
+The small and formal builds are simulated and proved with the wrappers' flop model. MSHR line
+buffers, the wait pool, grant tables, response slots and queues are register arrays outside the
+RAM wrappers.
 
 Reset
 -----

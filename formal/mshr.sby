@@ -6,13 +6,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_rr_arb.sv svl2_sram_1r1w.sv svl2_wait_pool.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
+read_slang -D SYNTHESIS svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
 prep -top svl2_fv_mshr
 
 [files]
 ../rtl/svl2_pkg.sv
 ../rtl/svl2_rr_arb.sv
-../rtl/svl2_sram_1r1w.sv
 ../rtl/svl2_wait_pool.sv
 ../rtl/svl2_mshr.sv
 svl2_fv_mshr.sv

@@ -93,7 +93,6 @@ module svl2_bank
 
   // tag pipe and mshr unit
   svl2_mshr_op_t mshr_op;
-  svl2_line_t mshr_line;
   logic mshr_op_valid;
   logic mshr_op_ready;
   logic [SetBits-1:0] pin_set;
@@ -202,7 +201,6 @@ module svl2_bank
       .mshr_op_valid_i   (mshr_op_valid),
       .mshr_op_i         (mshr_op),
       .mshr_op_ready_o   (mshr_op_ready),
-      .mshr_line_i       (mshr_line),
       .pin_set_o         (pin_set),
       .pin_ways_i        (pin_ways),
       .pin_holder_i      (pin_holder),
@@ -336,7 +334,6 @@ module svl2_bank
       .op_valid_o            (mshr_op_valid),
       .op_o                  (mshr_op),
       .op_ready_i            (mshr_op_ready),
-      .op_line_o             (mshr_line),
       .grant_ok_i            (grant_ok_o),
       .rsp_ok_i              (rsp_ok_o),
       .pipe_set_valid_i      (stage_set_valid),

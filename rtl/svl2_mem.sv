@@ -13,7 +13,6 @@ module svl2_mem #(
     output logic                 [Cfg.banks-1:0]               rd_req_ready_o,
 
     // fill beats, per bank
-    output logic                 [Cfg.banks-1:0]               fill_next_o,
     output logic                 [Cfg.banks-1:0]               fill_valid_o,
     output logic                 [Cfg.banks-1:0][MshrBits-1:0] fill_mshr_o,
     output logic                 [Cfg.banks-1:0]               fill_beat_o,
@@ -126,7 +125,6 @@ module svl2_mem #(
       .rd_req_line_i  (rd_req_line_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_pending_i   (rd_pending),
-      .fill_next_o    (fill_next_o),
       .fill_valid_o   (fill_valid_o),
       .fill_mshr_o    (fill_mshr_o),
       .fill_beat_o    (fill_beat_o),

@@ -17,7 +17,6 @@ module svl2_mem_rd
     input  logic       [Cfg.banks-1:0]               rd_pending_i,
 
     // fill beats
-    output logic       [Cfg.banks-1:0]               fill_next_o,
     output logic       [Cfg.banks-1:0]               fill_valid_o,
     output logic       [Cfg.banks-1:0][MshrBits-1:0] fill_mshr_o,
     output logic       [Cfg.banks-1:0]               fill_beat_o,
@@ -256,7 +255,6 @@ module svl2_mem_rd
       fill_poison_o[b] = fill_poison_q;
     end
   end
-  assign fill_next_o  = {Banks{r_fire}} & r_bank_hit;
   assign fill_valid_o = fill_valid_q;
 
   // one error event per burst, on its first failing beat
@@ -327,10 +325,6 @@ module svl2_mem_rd
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         accept[b] |-> !rd_busy_q[b][rd_req_mshr_i[b]]);
   end
-  // the bank's snoop responses are held back on this announcement
-  fill_next_announces_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_o == $past(fill_next_o));
-
 `endif
 
 endmodule

@@ -36,14 +36,13 @@ module svl2_mshr #(
     output logic [    Cfg.mshrs-1:0] entry_free_o,
 
     // internal passes to the tag pipe
-    output logic                                       op_valid_o,
-    output mshr_op_t                                   op_o,
-    input  logic                                       op_ready_i,
-    output svl2_pkg::svl2_line_t                       op_line_o,
-    input  logic                 [Cfg.cores-1:0]       grant_ok_i,
-    input  logic                 [Cfg.cores-1:0]       rsp_ok_i,
-    input  logic                 [          2:0]       pipe_set_valid_i,
-    input  logic                 [          2:0][15:0] pipe_set_i,
+    output logic                           op_valid_o,
+    output mshr_op_t                       op_o,
+    input  logic                           op_ready_i,
+    input  logic     [Cfg.cores-1:0]       grant_ok_i,
+    input  logic     [Cfg.cores-1:0]       rsp_ok_i,
+    input  logic     [          2:0]       pipe_set_valid_i,
+    input  logic     [          2:0][15:0] pipe_set_i,
 
     // snoop unit
     output logic                 [Cfg.mshrs-1:0]               victim_go_o,
@@ -126,6 +125,7 @@ module svl2_mshr #(
   logic [Cfg.mshrs-1:0] idle_prev_q;
   svl2_bank_req_t [Cfg.mshrs-1:0] req_q;
   logic [Cfg.mshrs-1:0][WayBits-1:0] way_q;
+  svl2_line_t [Cfg.mshrs-1:0] line_q;
   logic [Cfg.mshrs-1:0] need_fill_q;
   logic [Cfg.mshrs-1:0] rd_issued_q;
   logic [Cfg.mshrs-1:0][BeatsPerLine-1:0] beat_q;
@@ -333,6 +333,7 @@ module svl2_mshr #(
     op_o.fill_err = fill_err_q[op_idx];
     op_o.snp_keep = MaxCores'(keep_q[op_idx]);
     op_o.snp_dirty = snp_dirty_q[op_idx];
+    op_o.line_data = line_q[op_idx];
     op_o.way = 16'(way_q[op_idx]);
     op_o.wbuf = MaxWbufIdBits'(wbuf_q[op_idx]);
     op_o.victim_line = vic_line_q[op_idx];
@@ -615,6 +616,14 @@ module svl2_mshr #(
           vic_line_q[m] <= cmd_i.victim_line;
         end
       end
+      if (fill_valid_i && fill_mshr_i == MshrBits'(m)) begin
+        line_q[m].data[fill_beat_i*BeatBits+:BeatBits] <= fill_data_i;
+        line_q[m].poison[fill_beat_i*WordsPerBeat+:WordsPerBeat] <=
+            {WordsPerBeat{fill_err_i || fill_poison_i}};
+      end
+      if (snp_data_valid_i && snp_data_mshr_i == MshrBits'(m)) begin
+        line_q[m] <= snp_data_i;
+      end
       if (wbuf_req_valid_o && wbuf_gnt_valid_i && wb_idx == MshrBits'(m)) begin
         wbuf_q[m] <= wbuf_gnt_idx_i;
       end
@@ -623,51 +632,6 @@ module svl2_mshr #(
         done_dirty_q[m] <= l2_dirty_q[m] || l1_dirty_q[m];
       end
     end
-  end
-
-  // line data, one RAM per beat so that a fill beat writes only its half; the port holds
-  // dirty snoop data back while a fill beat lands, so each RAM takes one write per cycle
-  typedef struct packed {
-    beat_poison_t poison;
-    beat_data_t   data;
-  } beat_line_t;
-
-  beat_line_t [BeatsPerLine-1:0] line_wr_beat;
-  beat_line_t [BeatsPerLine-1:0] line_rd_beat;
-
-  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : gen_line_ram
-    logic line_wr_en;
-    logic [MshrBits-1:0] line_wr_idx;
-
-    always_comb begin
-      line_wr_en = snp_data_valid_i;
-      line_wr_idx = snp_data_mshr_i;
-      line_wr_beat[beat].data = snp_data_i.data[beat*BeatBits+:BeatBits];
-      line_wr_beat[beat].poison = snp_data_i.poison[beat*WordsPerBeat+:WordsPerBeat];
-      if (fill_valid_i && (fill_beat_i == 1'(beat))) begin
-        line_wr_en = 1'b1;
-        line_wr_idx = fill_mshr_i;
-        line_wr_beat[beat].data = fill_data_i;
-        line_wr_beat[beat].poison = {WordsPerBeat{fill_err_i || fill_poison_i}};
-      end
-    end
-
-    svl2_sram_1r1w #(
-        .Depth(Cfg.mshrs),
-        .Width($bits(beat_line_t))
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .rd_en_i  (op_accept),
-        .rd_addr_i(op_idx),
-        .rd_data_o(line_rd_beat[beat]),
-        .wr_en_i  (line_wr_en),
-        .wr_addr_i(line_wr_idx),
-        .wr_data_i(line_wr_beat[beat])
-    );
-
-    assign op_line_o.data[beat*BeatBits+:BeatBits] = line_rd_beat[beat].data;
-    assign op_line_o.poison[beat*WordsPerBeat+:WordsPerBeat] = line_rd_beat[beat].poison;
   end
 
   // lock lookup
@@ -854,7 +818,5 @@ module svl2_mshr #(
       wait_deq == (op_accept && op_o.kind == OP_REQ));
   one_transaction_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared);
-  fill_or_snoop_data_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_valid_i && snp_data_valid_i));
 `endif
 endmodule

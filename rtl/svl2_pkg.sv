@@ -338,8 +338,7 @@ package svl2_pkg;
     part_id_t part;
   } svl2_cmo_rsp_t;
 
-  // mshr unit to tag pipe: internal passes; the line data of a pass follows from the MSHR's
-  // line RAM in the cycle after the pass is taken
+  // mshr unit to tag pipe: internal passes
   typedef struct packed {
     pipe_kind_e kind;
     logic [MaxMshrIdBits-1:0] mshr;
@@ -349,6 +348,7 @@ package svl2_pkg;
     logic fill_err;
     logic [MaxCores-1:0] snp_keep;
     logic snp_dirty;
+    svl2_line_t line_data;
     logic [15:0] way;
     logic [MaxWbufIdBits-1:0] wbuf;
     line_addr_t victim_line;

@@ -85,7 +85,6 @@ module svl2_port #(
     input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_snp_valid_i,
     input snp_t [Cfg.banks-1:0][Cfg.cores-1:0] bank_snp_i,
     output logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_snp_pop_o,
-    input logic [Cfg.banks-1:0] bank_fill_next_i,
     input logic [Cfg.banks-1:0] bank_victim_next_i,
     output logic [Cfg.banks-1:0] bank_snprsp_valid_o,
     output svl2_pkg::svl2_snprsp_msg_t [Cfg.banks-1:0] bank_snprsp_o,
@@ -239,9 +238,9 @@ module svl2_port #(
     );
   end
 
-  // snoop responses and acks to the bank they name, one per bank per cycle. A dirty snoop
-  // response waits while its bank's line RAM is written next cycle, by a fill beat for a request
-  // snoop or by victim data for a victim snoop, because those RAMs have one write port.
+  // snoop responses and acks to the bank they name, one per bank per cycle. A dirty victim
+  // snoop response waits while its bank writes victim data into the write-back buffer RAM next
+  // cycle, because that RAM has one write port.
   logic [Banks-1:0][Cores-1:0] snprsp_req;
   logic [Banks-1:0][Cores-1:0] snprsp_grant;
   logic [Banks-1:0] snprsp_grant_valid;
@@ -260,8 +259,7 @@ module svl2_port #(
       for (int unsigned c = 0; c < Cores; c++) begin
         snprsp_req[b][c] = snprsp_head_valid[c] &&
             (bank_index(snprsp_head[c].id.bank) == BankIdxBits'(b)) &&
-            !(snprsp_head[c].dirty &&
-              (snprsp_head[c].id.victim ? bank_victim_next_i[b] : bank_fill_next_i[b]));
+            !(snprsp_head[c].dirty && snprsp_head[c].id.victim && bank_victim_next_i[b]);
         ack_req[b][c] = ack_head_valid[c] &&
             (bank_index(ack_head[c].grant.bank) == BankIdxBits'(b));
         snprsp_pop[c] |= snprsp_grant[b][c];

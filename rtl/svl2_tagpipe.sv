@@ -42,7 +42,6 @@ module svl2_tagpipe #(
     input  svl2_pkg::svl2_mshr_op_t                      mshr_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         mshr_op_ready_o,
-    input  svl2_pkg::svl2_line_t                         mshr_line_i,
     output logic                     [      SetBits-1:0] pin_set_o,
     input  logic                     [     Cfg.ways-1:0] pin_ways_i,
     input  logic                     [     MshrBits-1:0] pin_holder_i,
@@ -211,7 +210,6 @@ module svl2_tagpipe #(
 
   logic                            s2_valid_q;
   pipe_op_t                        s2_op_q;
-  logic                            s2_mshr_line_q;
   svl2_line_t                      s2_line_q;
   logic                            s3_valid_q;
   pipe_op_t                        s3_op_q;
@@ -358,7 +356,7 @@ module svl2_tagpipe #(
   always_comb begin
     if (take_mshr) begin
       s1_op   = mshr_cand;
-      s1_line = '0;
+      s1_line = mshr_op_i.line_data;
     end else if (take_credit) begin
       s1_op   = credit_cand;
       s1_line = '0;
@@ -655,14 +653,13 @@ module svl2_tagpipe #(
     end
   end
 
-  // rows and line data are payload; an mshr pass takes its line from the mshr RAM in s2
+  // rows and line data are payload
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin
-      s2_mshr_line_q <= take_mshr;
       s2_line_q <= s1_line;
     end
     if (s2_valid_q) begin
-      s3_line_q <= s2_mshr_line_q ? mshr_line_i : s2_line_q;
+      s3_line_q <= s2_line_q;
       s3_row_q  <= s2_row;
     end
     if (s3_valid_q) begin

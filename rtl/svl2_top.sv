@@ -166,7 +166,6 @@ module svl2_top
   part_id_t [Cfg.banks-1:0] wbuf_req_part;
   logic [Cfg.banks-1:0] wbuf_gnt_valid;
   logic [Cfg.banks-1:0][WbufBits-1:0] wbuf_gnt_idx;
-  logic [Cfg.banks-1:0] fill_next;
   logic [Cfg.banks-1:0] wbuf_l2_next;
   logic [Cfg.banks-1:0] wbuf_l2_valid;
   logic [Cfg.banks-1:0][WbufBits-1:0] wbuf_l2_idx;
@@ -278,7 +277,6 @@ module svl2_top
       .bank_snp_valid_i       (bank_snp_valid),
       .bank_snp_i             (bank_snp),
       .bank_snp_pop_o         (bank_snp_pop),
-      .bank_fill_next_i       (fill_next),
       .bank_victim_next_i     (wbuf_l2_next),
       .bank_snprsp_valid_o    (bank_snprsp_valid),
       .bank_snprsp_o          (bank_snprsp),
@@ -399,7 +397,6 @@ module svl2_top
       .rd_req_mshr_i    (rd_req_mshr),
       .rd_req_line_i    (rd_req_line),
       .rd_req_ready_o   (rd_req_ready),
-      .fill_next_o      (fill_next),
       .fill_valid_o     (fill_valid),
       .fill_mshr_o      (fill_mshr),
       .fill_beat_o      (fill_beat),

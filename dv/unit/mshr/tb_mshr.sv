@@ -45,7 +45,6 @@ module tb_mshr #(
   logic op_valid_o;
   svl2_mshr_op_t op_o;
   logic op_ready_i;
-  svl2_line_t op_line_o;
   logic [C-1:0] grant_ok_i;
   logic [C-1:0] rsp_ok_i;
   logic [2:0] pipe_set_valid_i;
@@ -123,7 +122,6 @@ module tb_mshr #(
       .op_valid_o            (op_valid_o),
       .op_o                  (op_o),
       .op_ready_i            (op_ready_i),
-      .op_line_o             (op_line_o),
       .grant_ok_i            (grant_ok_i),
       .rsp_ok_i              (rsp_ok_i),
       .pipe_set_valid_i      (pipe_set_valid_i),
@@ -319,7 +317,6 @@ module tb_mshr #(
   int cov_lock_victim_probe;
   int cov_retry;
   int cov_grant_ack_clear;
-  int cov_snp_data_held;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cyc, msg);
@@ -837,12 +834,6 @@ module tb_mshr #(
         snoop_plan_t p;
         p = rsps[i].victim ? vic_plan[rsps[i].mshr][rsps[i].core]
                            : req_plan[rsps[i].mshr][rsps[i].core];
-        // dirty request snoop data waits while a fill beat lands, as the port holds it; the
-        // responses of one core stay in order, so nothing overtakes it
-        if (fill_valid_i && !rsps[i].victim && p.dirty) begin
-          cov_snp_data_held++;
-          break;
-        end
         snprsp_valid_i = 1'b1;
         snprsp_i.core = 2'(rsps[i].core);
         snprsp_i.id.bank = 1'b0;
@@ -1090,18 +1081,6 @@ module tb_mshr #(
     end
   endtask
 
-  // line data of the pass taken last cycle, which the mshr RAM gives a cycle after the pass
-  bit line_due = 1'b0;
-  int line_due_mshr;
-  svl2_line_t line_due_data;
-
-  task automatic check_line();
-    if (line_due && (op_line_o != line_due_data)) begin
-      fail($sformatf("line data of the pass of mshr %0d wrong", line_due_mshr));
-    end
-    line_due = 1'b0;
-  endtask
-
   // an op taken by the pipe
   task automatic take_op();
     int m;
@@ -1129,11 +1108,8 @@ module tb_mshr #(
               && ent[m].beat_cyc < cyc && !ent[m].pass_taken && !ent[m].deferred)) begin
           fail($sformatf("unexpected FILL of mshr %0d", m));
         end
-        line_due = 1'b1;
-        line_due_mshr = m;
-        line_due_data = ent[m].fill_line;
-        if (op.fill_err != ent[m].fill_err || int'(op.way) != ent[m].way || op.req != ent[m].req)
-            begin
+        if (op.line_data != ent[m].fill_line || op.fill_err != ent[m].fill_err
+            || int'(op.way) != ent[m].way || op.req != ent[m].req) begin
           fail($sformatf("FILL of mshr %0d carries wrong data, error, way or request", m));
         end
         if (op.rsv != core_ok_now(op.req.src)) begin
@@ -1155,10 +1131,8 @@ module tb_mshr #(
               && !ent[m].pass_taken && !ent[m].deferred)) begin
           fail($sformatf("unexpected SNPDONE of mshr %0d", m));
         end
-        line_due = ent[m].snp_dirty;
-        line_due_mshr = m;
-        line_due_data = ent[m].snp_dirty_data;
         if (C'(op.snp_keep) != ent[m].snp_keep || op.snp_dirty != ent[m].snp_dirty
+            || (ent[m].snp_dirty && op.line_data != ent[m].snp_dirty_data)
             || op.req != ent[m].req || int'(op.way) != ent[m].way) begin
           fail($sformatf(
                "SNPDONE of mshr %0d: keep %b dirty %0d, expected keep %b dirty %0d",
@@ -1637,7 +1611,6 @@ module tb_mshr #(
     end
 
     // op into the pipe, or a port op
-    check_line();
     st_new = EmptyStage;
     if (op_valid_o && op_ready_i) begin
       take_op();
@@ -1813,8 +1786,7 @@ module tb_mshr #(
              cov_req_dirty, cov_vic_l1_dirty, cov_read_after_vread);
     $display("coverage: done_before_vic %0d deferred %0d lock_victim_probe %0d retry %0d",
              cov_done_before_vic, cov_deferred, cov_lock_victim_probe, cov_retry);
-    $display("coverage: ack_clear %0d snoop data held for a fill beat %0d", cov_grant_ack_clear,
-             cov_snp_data_held);
+    $display("coverage: ack_clear %0d", cov_grant_ack_clear);
     if (cov_takeover == 0 || cov_replay_line == 0 || cov_replay_victim == 0
         || cov_replay_pinned == 0 || cov_snoop_held == 0 || cov_keep == 0 || cov_req_dirty == 0
         || cov_vic_l1_dirty == 0 || cov_read_after_vread == 0 || cov_done_before_vic == 0

@@ -266,7 +266,6 @@ module tb_tagpipe #(
   logic mshr_valid;
   svl2_mshr_op_t mshr_op;
   logic mshr_ready;
-  svl2_line_t mshr_line;
   logic [SetBits-1:0] pin_set;
   logic [Ways-1:0] pin_ways;
   logic [MshrBits-1:0] pin_holder;
@@ -336,7 +335,6 @@ module tb_tagpipe #(
       .mshr_op_valid_i   (mshr_valid),
       .mshr_op_i         (mshr_op),
       .mshr_op_ready_o   (mshr_ready),
-      .mshr_line_i       (mshr_line),
       .pin_set_o         (pin_set),
       .pin_ways_i        (pin_ways),
       .pin_holder_i      (pin_holder),
@@ -608,10 +606,6 @@ module tb_tagpipe #(
   // current offers
   bit offer_mshr;
   svl2_mshr_op_t offer_mshr_op;
-  svl2_line_t offer_mshr_line;
-  // the mshr unit gives a taken pass's line in the next cycle
-  bit mshr_line_due;
-  svl2_line_t mshr_line_due_data;
   int offer_mshr_kind;
   int offer_mshr_entry;
   bit offer_port;
@@ -1378,7 +1372,7 @@ module tb_tagpipe #(
     return (!need_grant || grant_cnt[core] > 0) && (!need_rsp || rsp_cnt[core] > 0);
   endfunction
 
-  function automatic top_t op_from_mshr(svl2_mshr_op_t m, svl2_line_t line);
+  function automatic top_t op_from_mshr(svl2_mshr_op_t m);
     top_t t = top_none();
     t.valid = 1;
     t.src   = SrcMshr;
@@ -1395,7 +1389,7 @@ module tb_tagpipe #(
     t.sdirty = m.snp_dirty;
     t.way = int'(m.way);
     t.wbuf = int'(m.wbuf);
-    t.data = line;
+    t.data = m.line_data;
     t.is_core = int'(m.req.src) < Cores;
     t.core = int'(m.req.src);
     t.rsv_grant = t.rsv && t.is_core;
@@ -1591,14 +1585,10 @@ module tb_tagpipe #(
     take_s = 0;
     take_p = 0;
     if (model_init && offer_mshr) begin
-      top_t t = op_from_mshr(offer_mshr_op, offer_mshr_line);
+      top_t t = op_from_mshr(offer_mshr_op);
       take_m = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
       if (!take_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
-      if (take_m) begin
-        accepted = t;
-        mshr_line_due = 1;
-        mshr_line_due_data = offer_mshr_line;
-      end
+      if (take_m) accepted = t;
     end
     if (model_init && offer_credit && !take_m) begin
       top_t t = op_from_credit(offer_credit_part, offer_credit_src);
@@ -1801,7 +1791,7 @@ module tb_tagpipe #(
         o.req = mb_req[m];
         o.way = 16'(mb_way[m]);
         o.victim_line = mb_vline[m];
-        offer_mshr_line = random_line();
+        o.line_data = random_line();
         c = int'(mb_req[m].src);
         case (kinds[pick])
           OfferVread: begin
@@ -2000,8 +1990,6 @@ module tb_tagpipe #(
 
     mshr_valid <= offer_mshr;
     mshr_op <= offer_mshr_op;
-    mshr_line <= mshr_line_due ? mshr_line_due_data : random_line();
-    mshr_line_due = 0;
     port_valid <= offer_port;
     port_op <= offer_port_op;
     scrub_valid <= offer_scrub;
