@@ -1,19 +1,21 @@
--- Saverne-L2 tag pipe of one bank, cycle by cycle
+-- Saverne-L2 tag pipe of one bank, cycle by cycle: two cores, two sets of
+-- one way with one line each, two MSHRs and one wait entry. The variants run
+-- with one MSHR, with two wait entries, and with one core and a second line
+-- in set 0, which brings victims and pinned ways.
 --
--- Rule "clock" is one clock edge of the bank: the S3 decision and the MSHR
--- unit's release and free decisions are taken from the state before the edge,
--- then S4 is applied, then the stages shift and the arbiter's pick enters S1
--- with its reservations. Core requests enter on the edge they are offered;
--- snoop responses and response pops (with their ACK) arrive between edges,
--- and fill data is ready as soon as the victim's L2 data is safe. Lines 0 and 1 share set 0, line 2 has set 1, and
--- each set has one way. Data values, write-back buffers and the memory side
--- are left to the protocol model. As there, CREDIT is abstracted (a retried
--- request is resent once an MSHR and a wait entry are free) and deadlock
--- freedom is checked by draining.
+-- Rule "clock" is one edge. The S3 decision and the MSHR unit's victim
+-- release and free are computed from the state before the edge, then S4 is
+-- applied, the stages shift and the arbiter's pick enters S1 with its
+-- reservations. A core's request enters S1 on the edge it is offered. Snoop
+-- responses and response pops arrive between edges, the ACK is taken with its
+-- grant, and fill data is ready once the victim's L2 data is safe. Cores send
+-- ReadUnique and WriteBack only; data, write-back buffers, the memory side
+-- and the other requests are left to the protocol model, which also explains
+-- the CREDIT abstraction and the draining check used here.
 
 const
   CoreCount: 2;
-  LineCount: 3;
+  LineCount: 2;
   SetCount: 2;
   MshrCount: 2;
   WaitCount: 1;
@@ -44,7 +46,8 @@ type
   -- how a request reached the pipe: from the port, as a request-line waiter
   -- replayed by its holder, or as a released victim or pinned waiter
   origin_t: enum { FROM_PORT, FROM_LINE_WAIT, FROM_READY_WAIT };
-  decision_t: enum { D_NONE, D_GRANT, D_ALLOC, D_TAKEOVER, D_WAIT, D_RETRY, D_WR_DONE, D_WR_PARK };
+  decision_t: enum { D_NONE, D_GRANT, D_ALLOC, D_TAKEOVER, D_WAIT, D_RETRY,
+                     D_WR_DONE, D_WR_PARK };
 
   l1_line_t: record
     state: l1_state_t;
@@ -139,9 +142,10 @@ var
 
 -- lookups
 
+-- the last line has set 1 to itself, the others share set 0
 function set_of(l: line_t): set_t;
 begin
-  if l = 2 then
+  if l = LineCount - 1 then
     return 1;
   end;
   return 0;
@@ -183,6 +187,19 @@ function line_waiters(m: mshr_t): boolean;
 begin
   return exists p: wait_pos_t do
     p < waitn & waits[p].holder = m & waits[p].kind = WAIT_LINE & !waits[p].ready end;
+end;
+
+function line_waiter_count(m: mshr_t): 0..WaitCount;
+var
+  n: 0..WaitCount;
+begin
+  n := 0;
+  for p: wait_pos_t do
+    if p < waitn & waits[p].holder = m & waits[p].kind = WAIT_LINE & !waits[p].ready then
+      n := n + 1;
+    end;
+  end;
+  return n;
 end;
 
 function first_line_waiter(m: mshr_t): wait_pos_t;
@@ -253,17 +270,21 @@ end;
 -- a core's new or resent read, and its new WriteBack, reach S1 in the
 -- edge the core offers them, so the model needs no port queue for them
 
-function read_candidate(c: core_t; l: line_t): boolean;
+function read_candidate(c: core_t; l: line_t; op: op_t): boolean;
 begin
-  return ((!draining & !l1[c][l].busy & l1[c][l].state = I)
-          | (l1[c][l].busy & l1[c][l].retried & credit_ok()))
-       & !set_busy(set_of(l)) & can_reserve(c);
+  if l1[c][l].busy then
+    return l1[c][l].retried & l1[c][l].op = op & credit_ok()
+         & !set_busy(set_of(l)) & can_reserve(c);
+  end;
+  return !draining & !set_busy(set_of(l)) & can_reserve(c)
+       & op = READ_UNIQUE & l1[c][l].state = I;
 end;
 
-function new_write_candidate(c: core_t; l: line_t): boolean;
+function new_write_candidate(c: core_t; l: line_t; op: op_t): boolean;
 begin
-  return !draining & !l1[c][l].busy & l1[c][l].state = E & !wrq[c].valid
-       & !set_busy(set_of(l)) & rsp_cnt[c] > 0;
+  return !draining & !l1[c][l].busy & !wrq[c].valid
+       & !set_busy(set_of(l)) & rsp_cnt[c] > 0
+       & op = WRITE_BACK & l1[c][l].state = E;
 end;
 
 function write_candidate(c: core_t): boolean;
@@ -282,7 +303,8 @@ function port_candidate(): boolean;
 begin
   return exists c: core_t do
     write_candidate(c)
-    | exists l: line_t do read_candidate(c, l) | new_write_candidate(c, l) end
+    | exists l: line_t do exists op: op_t do
+        read_candidate(c, l, op) | new_write_candidate(c, l, op) end end
   end;
 end;
 
@@ -389,6 +411,17 @@ begin
   if s4.valid & s4.kind = K_REQ & s4.origin != FROM_PORT & s4.decision != D_WAIT then
     free_waits := free_waits + 1;
   end;
+
+  -- each cover is required only at the sizes that can reach it
+  cover "S3 counts the MSHR S4 takes"
+    MshrCount > 1 | (x.kind = K_REQ & s4.valid & s4.decision = D_ALLOC & free_mshrs = 0);
+  cover "S3 counts the wait entry S4 takes"
+    CoreCount = 1 | MshrCount = 1
+    | (x.kind = K_REQ & x.origin = FROM_PORT & s4.valid & s4.kind = K_REQ
+       & s4.origin = FROM_PORT & s4.decision = D_WAIT & free_waits = 0);
+  cover "S3 counts the wait entry S4 frees"
+    CoreCount = 1 | MshrCount = 1
+    | (x.kind = K_REQ & x.origin = FROM_PORT & waitn = WaitCount & free_waits > 0);
 
   if x.kind = K_WRITE then
     -- D2: park only on an open snoop of the lock holder to the writer
@@ -586,6 +619,27 @@ var
   ready: boolean;
 begin
   s := set_of(x.line);
+
+  -- each cover is required only at the sizes that can reach it
+  cover "retry" x.decision = D_RETRY;
+  cover "write parked"
+    x.kind = K_WRITE & x.decision = D_WR_PARK & !wrq[x.core].seen;
+  cover "park cancelled by a response seen in flight"
+    x.kind = K_WRITE & x.decision = D_WR_PARK & wrq[x.core].seen;
+  cover "waiter takes over the MSHR" CoreCount = 1 | x.decision = D_TAKEOVER;
+  cover "second waiter moves to the new transaction"
+    WaitCount = 1 | (x.decision = D_TAKEOVER & line_waiter_count(x.mshr) = 2);
+  cover "victim waiter enqueued"
+    LineCount < 3 | (x.decision = D_WAIT & x.wait_kind = WAIT_VICTIM);
+  cover "pinned waiter enqueued"
+    LineCount < 3 | (x.decision = D_WAIT & x.wait_kind = WAIT_PINNED);
+  cover "lock released since S3"
+    LineCount < 3 | (x.decision = D_WAIT & !lock_held(x.holder, x.wait_kind, x.line));
+  cover "lock released on the enqueue edge"
+    LineCount < 3
+    | (x.decision = D_WAIT & lock_held(x.holder, x.wait_kind, x.line)
+       & (free_now[x.holder] | (x.wait_kind = WAIT_VICTIM & release_now[x.holder])));
+  cover "ready waiter replayed" LineCount < 3 | x.origin = FROM_READY_WAIT;
 
   -- the row is written whole, so no other op of the set may hold an older read
   for i: stage_t do
@@ -937,17 +991,15 @@ begin
   clock(x);
 end;
 
-ruleset c: core_t; l: line_t do
+ruleset c: core_t; l: line_t; op: op_t do
   rule "clock, port read"
-    !internal_candidate() & read_candidate(c, l)
+    !internal_candidate() & read_candidate(c, l, op)
   ==>
   var
     x: pipe_op_t;
   begin
-    if !l1[c][l].busy then
-      l1[c][l].busy := true;
-      l1[c][l].op := READ_UNIQUE;
-    end;
+    l1[c][l].busy := true;
+    l1[c][l].op := op;
     l1[c][l].retried := false;
     x.valid := true;
     x.kind := K_REQ;
@@ -963,14 +1015,14 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "clock, new port write"
-    !internal_candidate() & new_write_candidate(c, l)
+    !internal_candidate() & new_write_candidate(c, l, op)
   ==>
   begin
     l1[c][l].state := I;
     l1[c][l].busy := true;
-    l1[c][l].op := WRITE_BACK;
+    l1[c][l].op := op;
     wrq[c].valid := true;
-    wrq[c].op := WRITE_BACK;
+    wrq[c].op := op;
     wrq[c].line := l;
     wrq[c].parked := false;
     wrq[c].inflight := false;
@@ -1215,8 +1267,9 @@ begin
   return true;
 end;
 
+-- every draining state repeats a state reached without draining
 invariant "pipe and directory"
-  bank_ok() & forall c: core_t do core_ok(c) end;
+  draining | (bank_ok() & forall c: core_t do core_ok(c) end);
 
 function quiescent(): boolean;
 begin

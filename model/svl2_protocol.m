@@ -1,17 +1,18 @@
--- Saverne-L2 L1/L2 message protocol, one bank, one set
+-- Saverne-L2 L1/L2 message protocol: two cores (or one core and the io
+-- bridge), one bank with one set of one way, and two lines. With one way a
+-- second MSHR could never be used, so there is one.
 --
--- Every pipe pass is one atomic rule here; the pipe model covers the cycle
--- timing. Message channels are bounded queues in place of credits, and
--- the bank takes a snoop response as the core sends it. A
--- read-class request enters the pipe as the core sends it, once its grant
--- entry and response slot are free; its wait at the port adds no state that
--- the wait pool and RETRY do not already reach. CREDIT is abstracted: a
--- retried request is resent once the bank has a free MSHR and a free wait
--- entry, without a reservation. Deadlock freedom is checked by draining:
--- from any state the cores may stop issuing new work, after which every
--- state must have an enabled rule until the bank is quiescent. A data
--- copy is either the latest value of its line or stale: a store or an io
--- write makes its own copy the only fresh one.
+-- Each tag pipe pass is one atomic rule; the pipe model checks pass timing.
+-- Credits are replaced by bounded queues. A read-class request enters the
+-- pipe when its core sends it, once the core has a free grant entry and
+-- response slot, and the bank takes a snoop response when the core sends it.
+-- CREDIT is abstracted: a retried request is resent once the bank has a free
+-- MSHR and a free wait entry. Data is tracked as fresh or stale, and a store
+-- or an io write makes its own copy the only fresh one.
+--
+-- Deadlock freedom is checked by draining. From any state the cores may stop
+-- issuing new work, and from then on every state must have an enabled rule
+-- until the bank is quiescent. The verifier reports any state that has none.
 
 const
   CoreCount: 2;
@@ -24,7 +25,7 @@ const
   GrantCount: 1;
   RspSlots: 1;
   SnpSlots: 1;
-  IoEnable: true;
+  IoEnable: false;
 
 type
   core_t: scalarset(CoreCount);
@@ -339,7 +340,6 @@ begin
   undefine snpq[c][snpn[c]];
 end;
 
-
 procedure remove_wait(p: wait_pos_t);
 begin
   for i: wait_pos_t do
@@ -366,6 +366,7 @@ begin
   if r.io then
     io.state := IO_RETRIED;
   else
+    cover "retry" true;
     send_rsp(r.core, RETRY, r.line);
   end;
 end;
@@ -426,6 +427,7 @@ begin
     if tags[w].pres[c] then
       op := GRANT_E_DATALESS;
     else
+      cover "clean unique lost the race" true;
       op := GRANT_E;
     end;
   else
@@ -494,8 +496,6 @@ end;
 -- request pass: lock check, hit or miss decision, MSHR allocate or takeover
 
 procedure arm_snoops(m: mshr_t; r: request_t; w: way_t);
-var
-  c: core_t;
 begin
   mshrs[m].phase := PH_SNOOP;
   mshrs[m].buf_dirty := false;
@@ -587,6 +587,7 @@ begin
       return;
     end;
     if replay then
+      cover "waiter takes over the MSHR" true;
       m := own;
     elsif free_mshr_exists() then
       found := false;
@@ -834,6 +835,7 @@ begin
       assert mshrs[m].vneed_wbuf & mshrs[m].vwbuf_held "victim dirty data has a buffer";
       b := mshrs[m].vwbuf;
       wbufs[b].data := rsp.data;
+      cover "dirty victim data from an L1" true;
       mshrs[m].vl1_dirty := true;
     end;
   else
@@ -1058,6 +1060,7 @@ ruleset c: core_t do
       switch l1[c][l].state
       case I:
         if l1[c][l].busy & l1[c][l].op = WRITE_BACK then
+          cover "snoop answered from a write-back buffer" true;
           rsp.dirty := true;
           rsp.data := l1[c][l].wb_data;
         end;
@@ -1125,6 +1128,7 @@ ruleset c: core_t do
       end;
     end;
     if park then
+      cover "write parked" true;
       wrq[c].parked := true;
     else
       hit := false;
@@ -1183,6 +1187,8 @@ ruleset m: mshr_t do
     undefine mshrs[m].snp_op;
     undefine mshrs[m].buf;
     undefine mshrs[m].buf_dirty;
+    -- a single core's snoop completions are all for io requests, which reserve nothing
+    cover "grant deferred after snoops" CoreCount = 1 | !rsv_ok(mshrs[m].req);
     if rsv_ok(mshrs[m].req) then
       finish(mshrs[m].req, w);
       mshrs[m].phase := PH_DONE;
@@ -1207,6 +1213,7 @@ ruleset m: mshr_t do
   var
     w: way_t;
   begin
+    cover "fill before the victim's snoops are in" mshrs[m].victim & vsnoops_open(m);
     w := mshrs[m].way;
     assert !tags[w].valid "fill into a valid way";
     tags[w].valid := true;
@@ -1224,6 +1231,7 @@ ruleset m: mshr_t do
       finish(mshrs[m].req, w);
       mshrs[m].phase := PH_DONE;
     else
+      cover "grant deferred after the fill" true;
       mshrs[m].phase := PH_GRANT;
     end;
     settle();
@@ -1415,8 +1423,46 @@ begin
   return true;
 end;
 
+cover "memory read held by a pending write"
+  exists m: mshr_t do
+    mshrs[m].busy & mshrs[m].phase = PH_FILL & mshrs[m].fill = FILL_WAIT & victim_safe(m)
+    & pending_write(mshrs[m].req.line)
+  end;
+
+cover "snoop held by the grant table"
+  exists m: mshr_t do exists c: core_t do
+    mshrs[m].busy & mshrs[m].phase = PH_SNOOP & mshrs[m].snp[c] = SNP_DECIDED
+    & grant_holds(c, mshrs[m].req.line)
+  end end;
+
+cover "victim snoop held by the grant table"
+  exists m: mshr_t do exists c: core_t do
+    mshrs[m].busy & mshrs[m].victim & mshrs[m].vsnp[c] = SNP_DECIDED
+    & grant_holds(c, mshrs[m].vline)
+  end end;
+
+cover "victim waiter ready"
+  exists p: wait_pos_t do p < waitn & waits[p].ready & waits[p].kind = WAIT_VICTIM end;
+
+cover "pinned waiter ready"
+  exists p: wait_pos_t do p < waitn & waits[p].ready & waits[p].kind = WAIT_PINNED end;
+
+cover "io partial write recalls a dirty line"
+  !IoEnable
+  | exists m: mshr_t do
+      mshrs[m].busy & mshrs[m].req.op = IO_WRITE_PART & mshrs[m].phase = PH_SNOOP
+      & mshrs[m].buf_dirty
+    end;
+
+cover "io read snoops an owner"
+  !IoEnable
+  | exists m: mshr_t do
+      mshrs[m].busy & mshrs[m].req.op = IO_READ & mshrs[m].phase = PH_SNOOP
+    end;
+
+-- every draining state repeats a state reached without draining
 invariant "coherence"
-  (forall l: line_t do line_ok(l) end) & (forall w: way_t do way_ok(w) end);
+  draining | ((forall l: line_t do line_ok(l) end) & (forall w: way_t do way_ok(w) end));
 
 function quiescent(): boolean;
 begin
