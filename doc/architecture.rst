@@ -604,3 +604,103 @@ initial credits and the io bridge raises its ready signals only when both banks 
 the maintenance sequencer starts no step before then. APB works from the first cycle after
 reset. The data RAM needs no walk, because no way is read before a fill or a write has filled
 it.
+
+Protocol models
+---------------
+
+Two Murphi models in ``model/`` are checked with rumur by ``make model``. ``svl2_protocol.m``
+holds the messages between the L1s, the io bridge and one bank, with each tag pipe pass taken as
+one atomic step. A message that its receiver does not expect in its current state is an error.
+``svl2_pipe.m`` holds one bank's tag pipe cycle by cycle, with the S3 decision made from the
+state before each edge, the grant and response reservations, the wait pool and the MSHR unit's
+victim release and free.
+
+Both models check a single writer, inclusion, one transaction per line and freedom from
+deadlock. The protocol model also checks the data value of every valid L1 copy (tracked as
+fresh or stale, with every store and io write making its own copy the only fresh one), that no
+snoop overtakes a grant of its line, that a grant ID is not reused before its ACK, that no two
+memory writes of a line are in flight, and that an io write leaves no L1 copy. The pipe model
+also checks the grant and response slot counts, that no request is lost or duplicated, that no
+waiter sits on a released lock and that two operations of a set are never in the pipe at once.
+Each model lists cover statements for the races it must reach, and a run fails when one is not
+hit.
+
+Deadlock freedom is an invariant in the protocol model. In every state either the bank is
+quiescent or a rule other than a new core or io request is enabled, so cores that stop issuing
+can always drain. The pipe model checks the same by a draining flag, after which cores send
+nothing new. A run fails on any error, on a state with no enabled rule, on an unreached cover,
+and when it passes five minutes or 4 GB.
+
+Every run is a model with some of its constants changed by ``model/model.mk``. The protocol
+runs have one bank with one set of one way, two lines, one MSHR, one wait entry, one
+write-back buffer, one memory write in flight, one response slot and one snoop slot per core,
+and one grant entry per core (two for the io run). The pipe runs have two sets of one way.
+
+.. list-table:: Model runs (``make model``, two threads)
+   :header-rows: 1
+   :widths: 24 30 12 8 26
+
+   * - Run
+     - Size and features
+     - States
+     - Time
+     - Left out
+   * - ``svl2_protocol_clean_unique``
+     - Two cores, ReadShared, ReadUnique, CleanUnique, stores and WriteBack
+     - 974,536
+     - 39 s
+     - Evict and silent drops
+   * - ``svl2_protocol_evict``
+     - Two cores, as above with Evict in place of CleanUnique
+     - 1,058,917
+     - 45 s
+     - CleanUnique and silent drops
+   * - ``svl2_protocol_drop``
+     - Two cores, as above with silent drops of clean lines in place of CleanUnique
+     - 930,991
+     - 43 s
+     - CleanUnique and Evict
+   * - ``svl2_protocol_io``
+     - One core with every request, and the io bridge with reads, full-line and partial writes
+     - 946,972
+     - 33 s
+     - Snoops between two cores
+   * - ``svl2_pipe``
+     - Two cores, two MSHRs, one wait entry, one line per set
+     - 329,072
+     - 37 s
+     - Victims and pinned ways
+   * - ``svl2_pipe_mshr1``
+     - As ``svl2_pipe`` with one MSHR
+     - 187,420
+     - 14 s
+     - Victims and pinned ways
+   * - ``svl2_pipe_wait2``
+     - As ``svl2_pipe`` with two wait entries
+     - 322,662
+     - 37 s
+     - Victims and pinned ways
+   * - ``svl2_pipe_victim``
+     - One core, three lines with two sharing set 0
+     - 40,838
+     - 4 s
+     - Snoops between two cores
+
+The times were measured with the machine shared by other jobs. The three two-core protocol runs
+each enable one of CleanUnique, Evict and silent drops, because the model with all three did not
+finish within five minutes (over 7 million states explored, with the queue not yet empty). So
+the races between one core's CleanUnique and the other core's Evict or silent drop are not
+checked, and neither is an Evict meeting a silent drop of the other core. The io run has all
+three with its one core.
+
+Every protocol run leaves out what one bank with one way and one MSHR cannot show. No two
+transactions hold locks at once, every miss evicts the other line, and the victim is never
+chosen among ways. The pipe runs check two MSHRs and two wait entries with pass timing, but
+their cores send only ReadUnique and WriteBack, and data, write-back buffers and the memory side
+are left to the protocol model. Neither model holds partitions, quotas, tokens, SECDED errors,
+AXI error responses, maintenance operations or reset. CREDIT is abstracted in both. A retried
+request is resent once the bank has a free MSHR and a free wait entry, so the credit counts and
+the order of CREDIT messages are not checked here. The two banks are independent, since a line
+belongs to one bank, and only one is modeled.
+
+No run has found a counterexample at these sizes.

@@ -6,16 +6,34 @@ MODEL_DIR := $(BUILD)/model
 MODEL_SRC := model
 MODEL_TIME_LIMIT ?= 300
 MODEL_THREADS ?= 2
+MODEL_MEMORY_KB ?= 4000000
 RUMUR ?= rumur
 MODEL_CC ?= cc
 RUMUR_FLAGS := --threads $(MODEL_THREADS) --deadlock-detection stuck \
   --set-capacity 2147483648 --colour off
 MODEL_CFLAGS := -O2 -mcx16
 
-# each variant changes constants of its model; the grep fails if one is missing
-MODEL_RUNS := svl2_protocol svl2_protocol_io svl2_pipe svl2_pipe_mshr1 \
-  svl2_pipe_wait2 svl2_pipe_victim
+# each run is a model with some of its constants changed; the check fails if one is missing
+MODEL_RUNS := svl2_protocol_clean_unique svl2_protocol_evict svl2_protocol_drop svl2_protocol_io \
+  svl2_pipe svl2_pipe_mshr1 svl2_pipe_wait2 svl2_pipe_victim
 MODEL_BINS := $(addprefix $(MODEL_DIR)/,$(MODEL_RUNS))
+
+MODEL_FROM_svl2_protocol_clean_unique := svl2_protocol
+MODEL_SET_svl2_protocol_clean_unique := EvictEnable:false DropEnable:false
+MODEL_FROM_svl2_protocol_evict := svl2_protocol
+MODEL_SET_svl2_protocol_evict := CleanUniqueEnable:false DropEnable:false
+MODEL_FROM_svl2_protocol_drop := svl2_protocol
+MODEL_SET_svl2_protocol_drop := CleanUniqueEnable:false EvictEnable:false
+MODEL_FROM_svl2_protocol_io := svl2_protocol
+MODEL_SET_svl2_protocol_io := CoreCount:1 IoEnable:true GrantCount:2
+MODEL_FROM_svl2_pipe := svl2_pipe
+MODEL_SET_svl2_pipe :=
+MODEL_FROM_svl2_pipe_mshr1 := svl2_pipe
+MODEL_SET_svl2_pipe_mshr1 := MshrCount:1
+MODEL_FROM_svl2_pipe_wait2 := svl2_pipe
+MODEL_SET_svl2_pipe_wait2 := WaitCount:2
+MODEL_FROM_svl2_pipe_victim := svl2_pipe
+MODEL_SET_svl2_pipe_victim := CoreCount:1 LineCount:3
 
 .PHONY: model $(addprefix model-run-,$(MODEL_RUNS))
 .NOTPARALLEL: model
@@ -25,30 +43,12 @@ model: $(addprefix model-run-,$(MODEL_RUNS))
 $(MODEL_DIR):
 	mkdir -p $@
 
-$(MODEL_DIR)/svl2_protocol.m: $(MODEL_SRC)/svl2_protocol.m | $(MODEL_DIR)
-	cp $< $@
-
-$(MODEL_DIR)/svl2_protocol_io.m: $(MODEL_SRC)/svl2_protocol.m | $(MODEL_DIR)
-	sed -e 's/^  CoreCount: 2;$$/  CoreCount: 1;/' \
-	    -e 's/^  IoEnable: false;$$/  IoEnable: true;/' \
-	    -e 's/^  GrantCount: 1;$$/  GrantCount: 2;/' $< > $@
-	grep -c -E '^  (CoreCount: 1|IoEnable: true|GrantCount: 2);$$' $@ | grep -qx 3
-
-$(MODEL_DIR)/svl2_pipe.m: $(MODEL_SRC)/svl2_pipe.m | $(MODEL_DIR)
-	cp $< $@
-
-$(MODEL_DIR)/svl2_pipe_mshr1.m: $(MODEL_SRC)/svl2_pipe.m | $(MODEL_DIR)
-	sed -e 's/^  MshrCount: 2;$$/  MshrCount: 1;/' $< > $@
-	grep -qx '  MshrCount: 1;' $@
-
-$(MODEL_DIR)/svl2_pipe_wait2.m: $(MODEL_SRC)/svl2_pipe.m | $(MODEL_DIR)
-	sed -e 's/^  WaitCount: 1;$$/  WaitCount: 2;/' $< > $@
-	grep -qx '  WaitCount: 2;' $@
-
-$(MODEL_DIR)/svl2_pipe_victim.m: $(MODEL_SRC)/svl2_pipe.m | $(MODEL_DIR)
-	sed -e 's/^  CoreCount: 2;$$/  CoreCount: 1;/' \
-	    -e 's/^  LineCount: 2;$$/  LineCount: 3;/' $< > $@
-	grep -c -E '^  (CoreCount: 1|LineCount: 3);$$' $@ | grep -qx 2
+define model_variant
+$(MODEL_DIR)/$(1).m: $(MODEL_SRC)/$(MODEL_FROM_$(1)).m $(MODEL_SRC)/model.mk | $(MODEL_DIR)
+	sed -e '' $(foreach s,$(MODEL_SET_$(1)),-e 's/^  $(word 1,$(subst :, ,$(s))): .*;$$$$/  $(subst :,: ,$(s));/') $$< > $$@
+	$(foreach s,$(MODEL_SET_$(1)),grep -qx '  $(subst :,: ,$(s));' $$@ &&) true
+endef
+$(foreach r,$(MODEL_RUNS),$(eval $(call model_variant,$(r))))
 
 $(MODEL_BINS:=.c): $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
@@ -56,10 +56,10 @@ $(MODEL_BINS:=.c): $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
 $(MODEL_BINS): $(MODEL_DIR)/%: $(MODEL_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
 
-# a run fails on any error, deadlock, unreached cover or time-out
+# a run fails on any error, deadlock, unreached cover, time-out or lack of memory
 $(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_DIR)/%
 	@start=$$(date +%s); \
-	timeout $(MODEL_TIME_LIMIT) $< > $(MODEL_DIR)/$*.log 2>&1; \
+	( ulimit -v $(MODEL_MEMORY_KB); timeout $(MODEL_TIME_LIMIT) $< ) > $(MODEL_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	finish=$$(date +%s); \
 	echo "$*: $$((finish - start)) s, exit $$status"; \

@@ -10,9 +10,10 @@
 -- MSHR and a free wait entry. Data is tracked as fresh or stale, and a store
 -- or an io write makes its own copy the only fresh one.
 --
--- Deadlock freedom is checked by draining. From any state the cores may stop
--- issuing new work, and from then on every state must have an enabled rule
--- until the bank is quiescent. The verifier reports any state that has none.
+-- Deadlock freedom is an invariant. In every state the bank is quiescent or
+-- a rule other than a new core or io request is enabled, so cores that stop
+-- issuing can always drain. This is the check a draining flag would make,
+-- without a second copy of the state space.
 
 const
   CoreCount: 2;
@@ -21,11 +22,14 @@ const
   MshrCount: 1;
   WaitCount: 1;
   WbufCount: 1;
-  WriteCount: 2;
+  WriteCount: 1;
   GrantCount: 1;
   RspSlots: 1;
   SnpSlots: 1;
   IoEnable: false;
+  CleanUniqueEnable: true;
+  EvictEnable: true;
+  DropEnable: true;
 
 type
   core_t: scalarset(CoreCount);
@@ -178,7 +182,6 @@ var
   writen: write_cnt_t;
   mem: array[line_t] of data_t;
   io: io_rec_t;
-  draining: boolean;
 
 -- lookups
 
@@ -412,6 +415,8 @@ begin
 
   c := r.core;
   assert !(tags[w].excl & others_present(w, c)) "no other owner at grant";
+  cover "clean unique lost the race"
+    !CleanUniqueEnable | (r.op = CLEAN_UNIQUE & !tags[w].pres[c]);
   switch r.op
   case READ_SHARED:
     if others_present(w, c) then
@@ -427,7 +432,6 @@ begin
     if tags[w].pres[c] then
       op := GRANT_E_DATALESS;
     else
-      cover "clean unique lost the race" true;
       op := GRANT_E;
     end;
   else
@@ -854,6 +858,83 @@ begin
   end;
 end;
 
+-- rule guards that make progress without new work
+
+function can_resend(c: core_t; l: line_t): boolean;
+begin
+  return l1[c][l].busy & l1[c][l].retried & read_ok(c) & credit_ok();
+end;
+
+function can_write(c: core_t): boolean;
+begin
+  return wrq[c].valid & !wrq[c].parked & rspn[c] < RspSlots;
+end;
+
+function can_finish_snoops(m: mshr_t): boolean;
+begin
+  return mshrs[m].busy & mshrs[m].phase = PH_SNOOP & !snoops_open(m);
+end;
+
+function can_read_memory(m: mshr_t): boolean;
+begin
+  return mshrs[m].busy & mshrs[m].phase = PH_FILL & mshrs[m].fill = FILL_WAIT
+       & victim_safe(m) & !pending_write(mshrs[m].req.line);
+end;
+
+function can_fill(m: mshr_t): boolean;
+begin
+  return mshrs[m].busy & mshrs[m].phase = PH_FILL & mshrs[m].fill = FILL_DATA
+       & victim_safe(m);
+end;
+
+function can_grant(m: mshr_t): boolean;
+begin
+  return mshrs[m].busy & mshrs[m].phase = PH_GRANT & rsv_ok(mshrs[m].req);
+end;
+
+function can_read_victim(m: mshr_t): boolean;
+begin
+  return mshrs[m].busy & mshrs[m].victim & mshrs[m].vdirty & mshrs[m].vwbuf_held
+       & !mshrs[m].vread;
+end;
+
+function can_replay_line_waiter(m: mshr_t): boolean;
+begin
+  return mshrs[m].busy & mshrs[m].phase = PH_DONE & !mshrs[m].victim
+       & has_line_waiter(m) & rsv_ok(waits[first_line_waiter(m)].req);
+end;
+
+function can_replay_ready_waiter(p: wait_pos_t): boolean;
+begin
+  return p < waitn & waits[p].ready & rsv_ok(waits[p].req);
+end;
+
+function can_send_write(b: wbuf_t): boolean;
+begin
+  return wbufs[b].state = WBUF_WRITE & write_ok(b);
+end;
+
+function can_resend_io(): boolean;
+begin
+  return io.state = IO_RETRIED & credit_ok();
+end;
+
+function progress(): boolean;
+begin
+  return (exists c: core_t do
+            rspn[c] > 0 | snpn[c] > 0 | can_write(c)
+            | (exists l: line_t do can_resend(c, l) end)
+            | (exists g: gid_t do ack[c][g] end)
+          end)
+       | (exists m: mshr_t do
+            can_finish_snoops(m) | can_read_memory(m) | can_fill(m) | can_grant(m)
+            | can_read_victim(m) | can_replay_line_waiter(m)
+          end)
+       | (exists p: wait_pos_t do can_replay_ready_waiter(p) end)
+       | (exists b: wbuf_t do can_send_write(b) end)
+       | writen > 0 | can_resend_io();
+end;
+
 -- start
 
 startstate
@@ -898,7 +979,6 @@ begin
   end;
   undefine io;
   io.state := IO_IDLE;
-  draining := false;
 end;
 
 -- L1 behaviour
@@ -907,7 +987,7 @@ ruleset c: core_t; l: line_t do
 
   ruleset unique: boolean do
     rule "l1 read"
-      !draining & !l1[c][l].busy & l1[c][l].state = I & read_ok(c)
+      !l1[c][l].busy & l1[c][l].state = I & read_ok(c)
     ==>
     begin
       l1[c][l].busy := true;
@@ -917,7 +997,7 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "l1 clean unique"
-    !draining & !l1[c][l].busy & l1[c][l].state = S & read_ok(c)
+    CleanUniqueEnable & !l1[c][l].busy & l1[c][l].state = S & read_ok(c)
   ==>
   begin
     l1[c][l].busy := true;
@@ -926,7 +1006,7 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "l1 resend"
-    l1[c][l].busy & l1[c][l].retried & read_ok(c) & credit_ok()
+    can_resend(c, l)
   ==>
   begin
     l1[c][l].retried := false;
@@ -934,7 +1014,7 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "l1 store"
-    !draining & !l1[c][l].busy & (l1[c][l].state = E | l1[c][l].state = M)
+    !l1[c][l].busy & (l1[c][l].state = E | l1[c][l].state = M)
   ==>
   begin
     make_stale(l);
@@ -943,7 +1023,7 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "l1 silent drop"
-    !draining & !l1[c][l].busy & (l1[c][l].state = S | l1[c][l].state = E)
+    DropEnable & !l1[c][l].busy & (l1[c][l].state = S | l1[c][l].state = E)
   ==>
   begin
     l1[c][l].state := I;
@@ -951,7 +1031,7 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "l1 evict"
-    !draining & !l1[c][l].busy & (l1[c][l].state = S | l1[c][l].state = E) & !wrq[c].valid
+    EvictEnable & !l1[c][l].busy & (l1[c][l].state = S | l1[c][l].state = E) & !wrq[c].valid
   ==>
   begin
     l1[c][l].state := I;
@@ -965,7 +1045,7 @@ ruleset c: core_t; l: line_t do
   end;
 
   rule "l1 write back"
-    !draining & !l1[c][l].busy & l1[c][l].state = M & !wrq[c].valid
+    !l1[c][l].busy & l1[c][l].state = M & !wrq[c].valid
   ==>
   begin
     l1[c][l].busy := true;
@@ -1059,6 +1139,7 @@ ruleset c: core_t do
       undefine rsp.data;
       switch l1[c][l].state
       case I:
+        cover "snoop finds a dropped line" !DropEnable | !l1[c][l].busy;
         if l1[c][l].busy & l1[c][l].op = WRITE_BACK then
           cover "snoop answered from a write-back buffer" true;
           rsp.dirty := true;
@@ -1105,7 +1186,7 @@ ruleset c: core_t do
 
   -- WriteBack and Evict: park on an open snoop to the writer, else process now
   rule "l2 write"
-    wrq[c].valid & !wrq[c].parked & rspn[c] < RspSlots
+    can_write(c)
   ==>
   var
     l: line_t;
@@ -1129,6 +1210,7 @@ ruleset c: core_t do
     end;
     if park then
       cover "write parked" true;
+      cover "evict parked" !EvictEnable | wrq[c].op = EVICT;
       wrq[c].parked := true;
     else
       hit := false;
@@ -1166,7 +1248,7 @@ end;
 ruleset m: mshr_t do
 
   rule "l2 snoop done"
-    mshrs[m].busy & mshrs[m].phase = PH_SNOOP & !snoops_open(m)
+    can_finish_snoops(m)
   ==>
   var
     w: way_t;
@@ -1199,8 +1281,7 @@ ruleset m: mshr_t do
   end;
 
   rule "l2 memory read"
-    mshrs[m].busy & mshrs[m].phase = PH_FILL & mshrs[m].fill = FILL_WAIT
-    & victim_safe(m) & !pending_write(mshrs[m].req.line)
+    can_read_memory(m)
   ==>
   begin
     mshrs[m].buf := mem[mshrs[m].req.line];
@@ -1208,7 +1289,7 @@ ruleset m: mshr_t do
   end;
 
   rule "l2 fill"
-    mshrs[m].busy & mshrs[m].phase = PH_FILL & mshrs[m].fill = FILL_DATA & victim_safe(m)
+    can_fill(m)
   ==>
   var
     w: way_t;
@@ -1238,7 +1319,7 @@ ruleset m: mshr_t do
   end;
 
   rule "l2 grant"
-    mshrs[m].busy & mshrs[m].phase = PH_GRANT & rsv_ok(mshrs[m].req)
+    can_grant(m)
   ==>
   begin
     finish(mshrs[m].req, mshrs[m].way);
@@ -1247,7 +1328,7 @@ ruleset m: mshr_t do
   end;
 
   rule "l2 victim read"
-    mshrs[m].busy & mshrs[m].victim & mshrs[m].vdirty & mshrs[m].vwbuf_held & !mshrs[m].vread
+    can_read_victim(m)
   ==>
   begin
     -- snoop data already in the buffer is newer, so the L2 copy is dropped
@@ -1261,8 +1342,7 @@ ruleset m: mshr_t do
 
   -- request-line waiters replay in order under the held lock; one may take over
   rule "l2 replay line waiter"
-    mshrs[m].busy & mshrs[m].phase = PH_DONE & !mshrs[m].victim & has_line_waiter(m)
-    & rsv_ok(waits[first_line_waiter(m)].req)
+    can_replay_line_waiter(m)
   ==>
   var
     p: wait_pos_t;
@@ -1285,7 +1365,7 @@ end;
 
 ruleset p: wait_pos_t do
   rule "l2 replay ready waiter"
-    p < waitn & waits[p].ready & rsv_ok(waits[p].req)
+    can_replay_ready_waiter(p)
   ==>
   var
     r: request_t;
@@ -1300,7 +1380,7 @@ end;
 
 ruleset b: wbuf_t do
   rule "mem write data"
-    wbufs[b].state = WBUF_WRITE & write_ok(b)
+    can_send_write(b)
   ==>
   begin
     send_write(b);
@@ -1328,7 +1408,7 @@ end;
 
 ruleset l: line_t; op: op_t do
   rule "io request"
-    IoEnable & !draining & io.state = IO_IDLE
+    IoEnable & io.state = IO_IDLE
     & (op = IO_READ | op = IO_WRITE_FULL | op = IO_WRITE_PART)
   ==>
   begin
@@ -1342,7 +1422,7 @@ ruleset l: line_t; op: op_t do
 end;
 
 rule "io resend"
-  io.state = IO_RETRIED & credit_ok()
+  can_resend_io()
 ==>
 begin
   io.state := IO_ACTIVE;
@@ -1441,6 +1521,12 @@ cover "victim snoop held by the grant table"
     & grant_holds(c, mshrs[m].vline)
   end end;
 
+cover "write-back held for a write slot"
+  exists b: wbuf_t do wbufs[b].state = WBUF_WRITE end;
+
+cover "io request retried"
+  !IoEnable | io.state = IO_RETRIED;
+
 cover "victim waiter ready"
   exists p: wait_pos_t do p < waitn & waits[p].ready & waits[p].kind = WAIT_VICTIM end;
 
@@ -1460,9 +1546,8 @@ cover "io read snoops an owner"
       mshrs[m].busy & mshrs[m].req.op = IO_READ & mshrs[m].phase = PH_SNOOP
     end;
 
--- every draining state repeats a state reached without draining
 invariant "coherence"
-  draining | ((forall l: line_t do line_ok(l) end) & (forall w: way_t do way_ok(w) end));
+  (forall l: line_t do line_ok(l) end) & (forall w: way_t do way_ok(w) end);
 
 function quiescent(): boolean;
 begin
@@ -1476,16 +1561,5 @@ begin
           end);
 end;
 
-rule "start draining"
-  !draining
-==>
-begin
-  draining := true;
-end;
-
--- the only state allowed to have nothing left to do
-rule "drained"
-  draining & quiescent()
-==>
-begin
-end;
+invariant "deadlock freedom"
+  quiescent() | progress();

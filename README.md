@@ -54,7 +54,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt`, ending in `N passed, N failed` |
 | `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
-| `make model` | rumur models of the message protocol and the tag pipe (outside CI) |
+| `make model` | rumur models of the message protocol and the tag pipe, eight runs of under a minute each (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build (outside CI) |
 
@@ -116,6 +116,6 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | coverage | the coverage target (90% of lines and branches) is not built |
 | poisoned words | a single-bit error on a poisoned word is miscorrected into a clean word in 16 of the 72 bit positions (the reserved check pattern cannot be protected) |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
-| protocol models | `make model` does not finish: svl2_protocol explored 11.6 million states with 1.8 million still queued at its limit and found no error, and svl2_pipe also reached its limit; both must be cut down to finish within five minutes |
+| protocol models | the two-core protocol runs each enable one of CleanUnique, Evict and silent drops, because the model with all three does not finish within five minutes, so races between one core's CleanUnique, Evict or silent drop and another kind on the other core are not checked |
 | formal | `make formal` passes eight proofs (six unbounded, the bank invariants to depth 24, a response bound to depth 28) but is not yet part of CI; the depth-24 bank proof does not reach a WriteBack completion, a dataless CleanUnique grant or a dirty victim write-back, the depth-28 bound covers only requests taken in the first cycles after the invalidation walk, so a grant within a bound is not proved in general, and there is no proof of the whole top |
 | CI time | `.ci/run` takes about 21 minutes on 8 cores, over the ten-minute aim |
