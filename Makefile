@@ -16,12 +16,12 @@ PYTHON ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit model synth pnr mutants formal clean help
+.PHONY: all ci lint lint-verilator lint-slang elab test unit model coverage synth pnr mutants formal clean help
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test [VARIANT=cpu|io] | unit | ci | model | synth | pnr | mutants"
+	@echo "make lint | elab | test [VARIANT=cpu|io] | unit | ci | model | coverage | synth | pnr | mutants"
 
 ci: lint elab unit mutants test
 
@@ -60,6 +60,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard model/model.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard formal/formal.mk)
+include $(wildcard dv/coverage/coverage.mk)
 
 clean:
 	rm -rf $(BUILD)

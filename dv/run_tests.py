@@ -13,6 +13,8 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 CONFIGS = {"small": "CfgSmall", "full": "CfgFull"}
 SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv"]
+COVERAGE_SOURCES = ["dv/tb/svl2_tb_cover.sv"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_list(path):
@@ -37,12 +39,13 @@ def read_list(path):
     return tests
 
 
-def build(config, build_dir, rtl_list, jobs):
+def build(config, build_dir, rtl_list, jobs, coverage):
     mdir = build_dir / config
+    extra = [*COVERAGE_FLAGS, *COVERAGE_SOURCES] if coverage else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
            "--top-module", "svl2_tb_top", f"-DSVL2_CFG={CONFIGS[config]}", "-f", str(rtl_list),
-           "+incdir+dv/tb", *SOURCES, "--Mdir", str(mdir), "-o", "Vsvl2_tb",
+           "+incdir+dv/tb", *SOURCES, *extra, "--Mdir", str(mdir), "-o", "Vsvl2_tb",
            "--output-split", "20000", "--output-split-cfuncs", "2000", "-j", str(jobs)]
     env = dict(os.environ)
     if shutil.which("ccache"):
@@ -56,11 +59,15 @@ def build(config, build_dir, rtl_list, jobs):
     return binary, log
 
 
-def run(test, binary, log_dir, timeout, extra):
+def run(test, binary, log_dir, timeout, extra, coverage):
     log = log_dir / f"{test['name']}.log"
     seed = test["seed"]
     cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+seed={seed}",
            *test["plusargs"], *extra]
+    if coverage:
+        data = log_dir / f"{test['name']}.dat"
+        data.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
     try:
         with open(log, "w") as handle:
             result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
@@ -87,6 +94,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--plusargs", default="", help="added to every run")
     parser.add_argument("--variant", default="cpu", choices=["cpu", "io"])
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage, one data file per test")
     args = parser.parse_args()
     if args.variant == "io":
         # the io build's slave bridge is not built yet, so there is no io test to run
@@ -106,7 +115,7 @@ def main():
     tests = [t for t in read_list(args.list) if re.search(args.filter, t["name"])]
     binaries = {}
     for config in sorted({t["config"] for t in tests}):
-        binary, log = build(config, build_dir, rtl_list, args.jobs)
+        binary, log = build(config, build_dir, rtl_list, args.jobs, args.coverage)
         if binary is None:
             print(f"build of {config} failed, see {log}")
         binaries[config] = binary
@@ -115,7 +124,7 @@ def main():
         binary = binaries[test["config"]]
         if binary is None:
             return test, "FAIL", "no binary", None
-        return (test, *run(test, binary, log_dir, args.timeout, args.plusargs.split()))
+        return (test, *run(test, binary, log_dir, args.timeout, args.plusargs.split(), args.coverage))
 
     passed = failed = known = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

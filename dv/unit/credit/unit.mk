@@ -18,6 +18,7 @@ unit-credit:
 	    || { cat $(UNIT_CREDIT_DIR)/$$name.build.log; exit 1; }; \
 	  for s in $(UNIT_CREDIT_SEEDS); do \
 	    $(UNIT_CREDIT_DIR)/$$name/Vtb_credit +seed=$$s +cycles=$(UNIT_CREDIT_CYCLES) \
+	      $(call unit_coverage_file,$(UNIT_CREDIT_DIR)/$$name.seed$$s) \
 	      >$(UNIT_CREDIT_DIR)/$$name.seed$$s.log 2>&1; \
 	    if grep -q '^PASS' $(UNIT_CREDIT_DIR)/$$name.seed$$s.log; then \
 	      echo "unit-credit $$name seed $$s: pass"; \

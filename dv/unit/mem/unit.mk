@@ -19,6 +19,7 @@ unit-mem:
 	    || { cat $(UNIT_MEM_DIR)/$$name.build.log; exit 1; }; \
 	  for s in $(UNIT_MEM_SEEDS); do \
 	    $(UNIT_MEM_DIR)/$$name/Vtb_mem +seed=$$s +cycles=$(UNIT_MEM_CYCLES) \
+	      $(call unit_coverage_file,$(UNIT_MEM_DIR)/$$name.seed$$s) \
 	      >$(UNIT_MEM_DIR)/$$name.seed$$s.log 2>&1; \
 	    if grep -q '^PASS' $(UNIT_MEM_DIR)/$$name.seed$$s.log; then \
 	      echo "unit-mem $$name seed $$s: pass"; \

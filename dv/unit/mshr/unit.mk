@@ -18,6 +18,7 @@ unit-mshr:
 	    || { cat $(UNIT_MSHR_DIR)/$$name.build.log; exit 1; }; \
 	  for s in $(UNIT_MSHR_SEEDS); do \
 	    $(UNIT_MSHR_DIR)/$$name/Vtb_mshr +seed=$$s +cycles=$(UNIT_MSHR_CYCLES) \
+	      $(call unit_coverage_file,$(UNIT_MSHR_DIR)/$$name.seed$$s) \
 	      >$(UNIT_MSHR_DIR)/$$name.seed$$s.log 2>&1; \
 	    if grep -q '^PASS' $(UNIT_MSHR_DIR)/$$name.seed$$s.log; then \
 	      echo "unit-mshr $$name seed $$s: pass"; \

@@ -35,6 +35,7 @@ unit-sram:
 	  fi; \
 	  for s in $(UNIT_SRAM_SEEDS); do \
 	    $(UNIT_SRAM_DIR)/$$f/Vsvl2_tb_sram +verilator+seed+$$s +verilator+rand+reset+2 \
+	      $(call unit_coverage_file,$(UNIT_SRAM_DIR)/$$f.seed$$s) \
 	      +cycles=$(UNIT_SRAM_CYCLES) >$(UNIT_SRAM_DIR)/$$f.seed$$s.log 2>&1; \
 	    if grep -q '^PASS' $(UNIT_SRAM_DIR)/$$f.seed$$s.log; then \
 	      echo "unit-sram $$f seed $$s: pass"; \

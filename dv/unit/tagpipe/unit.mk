@@ -19,6 +19,7 @@ unit-tagpipe:
 	    || { cat $(UNIT_TAGPIPE_DIR)/$$name.build.log; exit 1; }; \
 	  for s in $(UNIT_TAGPIPE_SEEDS); do \
 	    $(UNIT_TAGPIPE_DIR)/$$name/Vtb_tagpipe +seed=$$s +cycles=$(UNIT_TAGPIPE_CYCLES) \
+	      $(call unit_coverage_file,$(UNIT_TAGPIPE_DIR)/$$name.seed$$s) \
 	      >$(UNIT_TAGPIPE_DIR)/$$name.seed$$s.log 2>&1; \
 	    if grep -q '^PASS' $(UNIT_TAGPIPE_DIR)/$$name.seed$$s.log; then \
 	      echo "unit-tagpipe $$name seed $$s: pass"; \
