@@ -54,6 +54,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt`, ending in `N passed, N failed` |
 | `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
+| `make coverage` | unit and top-level tests with Verilator line, branch and cover-point coverage, merged and reported per RTL file (outside CI) |
 | `make model` | rumur models of the message protocol and the tag pipe, eight runs of under a minute each (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build (outside CI) |
@@ -94,11 +95,26 @@ planted-fault runs and the top-level tests.
 | full build, standard cells and macros | | 550,838 cells, 192 macros | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -895 ps | `make synth` |
 | pnr build, standard cells | under 40,000 for a whole-block layout | 214,154 | `make synth SYN_BUILD=pnr` |
+| RTL line points hit, cpu build | 90% per file and for the block | 99.8% (552 of 553), every file at least 94.4% | `make coverage` |
+| RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5% | `make coverage` |
+| test plan cover points hit, cpu build | every point | 56 of 61 | `make coverage` |
 
 The synthesis figures come from one run on a snapshot of the tree taken while the partition units
 were being added, with `SYNTH_MEMORY_MAX_BITS=8320` (see the known issues). Layout was run on svl2_csr alone to
 check the flow: every net routed, no router DRC violation, and setup and hold slack positive
 at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid out.
+
+The coverage figures count Verilator's line points (one per statement block) and branch points
+over the RTL files, merged over every configuration and instance, from the unit testbenches and
+the whole top-level test list of the cpu build, known issues included. The exclusions are listed
+with their reasons in `dv/coverage/exclusions.txt` and are assertion-only code, unreachable
+defaults of full cases and the RAM wrappers' elaboration-time macro choice. The cover points are
+cover properties in `dv/tb/svl2_tb_cover.sv`, bound by module type into the tag pipe, MSHR,
+memory, write-back buffer, token and data units, and `build/coverage/report.txt` lists each with
+its count. On this machine, shared with other jobs and with `--jobs 2`, the unit part
+(`make coverage-unit`) took 41 minutes and the top-level part (`make coverage-test`) 30 minutes,
+25 of them building the two coverage models. They were run side by side, while `make coverage`
+runs them one after the other. The io build is not covered, because it has no test list yet.
 
 ## Known issues
 
@@ -113,7 +129,10 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | timing | `make synth` misses 333 MHz by 895 ps; the worst paths are the S2 compare and victim choice in the tag pipe, the APB PSLVERR decode of the minimum-sum check, the S3 to quota chain, unbuffered macro nets, and the scrub drop pulse into the register file counter; no fix has been made yet |
 | synthesis memory limit | the write-back buffer data array of svl2_mem is 8,320 bits, over the flow's 4,096-bit limit, so `make synth` needs `SYNTH_MEMORY_MAX_BITS=8320` |
 | area of the pnr build | 214,154 cells, so neither a whole-block layout nor the 40,000-cell limit is met; layout unit by unit is not set up |
-| coverage | the coverage target (90% of lines and branches) is not built |
+| coverage, MSHR pool | cover points retry_no_free_mshr and credit_after_mshr_retry are not hit, because no test refuses a request only for want of a free MSHR, although the pool is full in many cycles, so `make coverage` fails its target |
+| coverage, SECDED | cover points single_bit_error_corrected, double_bit_error_detected and scrub_written are not hit, because the top-level testbench injects no data RAM bit errors; the data unit's own testbench does, but the cover points are bound only into the top-level build |
+| coverage, crosses | an AXI error on a fill is covered as SLVERR, DECERR and a failed fill with line waiters, three points that are not crossed, and a CREDIT is counted against the refusal reason of its core's latest RETRY |
+| coverage, points not reached | the saturation arm of the register file's 32-bit counters (svl2_csr.sv line 328) and the shared-grant arm of the decision unit's grant kind function (svl2_tagpipe_decide.sv lines 87 and 89) are not reached by any test |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
 | protocol models | the two-core protocol runs each enable one of CleanUnique, Evict and silent drops, because the model with all three does not finish within five minutes, so races between one core's CleanUnique, Evict or silent drop and another kind on the other core are not checked |
 | formal | `make formal` passes eight proofs (six unbounded, the bank invariants to depth 24, a response bound to depth 28) but is not yet part of CI; the depth-24 bank proof does not reach a WriteBack completion, a dataless CleanUnique grant or a dirty victim write-back, the depth-28 bound covers only requests taken in the first cycles after the invalidation walk, so a grant within a bound is not proved in general, and there is no proof of the whole top |
