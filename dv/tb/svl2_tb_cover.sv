@@ -18,6 +18,7 @@ module svl2_tb_cover_tagpipe #(
     input logic                                                    s3_present,
     input logic                                                    s3_self_present,
     input logic                                                    s3_locked,
+    input logic                                                    s3_gate,
     input logic                                                    s3_victim_ok,
     input logic                                                    s3_part_ok,
     input logic                                                    s3_mshr_free,
@@ -38,6 +39,7 @@ module svl2_tb_cover_tagpipe #(
 
   typedef enum logic [2:0] {
     REFUSED_LOCK,
+    REFUSED_GATE,
     REFUSED_QUOTA,
     REFUSED_MSHR,
     REFUSED_TOKEN,
@@ -110,6 +112,8 @@ module svl2_tb_cover_tagpipe #(
       refusal = REFUSED_LOCK;
     end else if (!transaction) begin
       refusal = REFUSED_WAY;
+    end else if (s3_gate) begin
+      refusal = REFUSED_GATE;
     end else if (!s3_part_ok) begin
       refusal = REFUSED_QUOTA;
     end else if (!(s3_replay || s3_mshr_free)) begin
@@ -120,6 +124,7 @@ module svl2_tb_cover_tagpipe #(
   end
 
   `SVL2_COVER(retry_lock_without_wait_entry, retry && refusal == REFUSED_LOCK)
+  `SVL2_COVER(retry_gate_for_waiting_credits, retry && refusal == REFUSED_GATE)
   `SVL2_COVER(retry_partition_quota, retry && refusal == REFUSED_QUOTA)
   `SVL2_COVER(retry_no_free_mshr, retry && refusal == REFUSED_MSHR)
   `SVL2_COVER(retry_no_token, retry && refusal == REFUSED_TOKEN && !s3_token_ok)
@@ -139,6 +144,7 @@ module svl2_tb_cover_tagpipe #(
   assign credit_refusal = last_refusal_q[s3_core];
 
   `SVL2_COVER(credit_after_lock_retry, credit && credit_refusal == REFUSED_LOCK)
+  `SVL2_COVER(credit_after_gate_retry, credit && credit_refusal == REFUSED_GATE)
   `SVL2_COVER(credit_after_quota_retry, credit && credit_refusal == REFUSED_QUOTA)
   `SVL2_COVER(credit_after_mshr_retry, credit && credit_refusal == REFUSED_MSHR)
   `SVL2_COVER(credit_after_token_retry, credit && credit_refusal == REFUSED_TOKEN)
@@ -335,6 +341,7 @@ bind svl2_tagpipe svl2_tb_cover_tagpipe #(
     .s3_present     (s3_entry_q.pres != '0),
     .s3_self_present((s3_entry_q.pres & s3_self) != '0),
     .s3_locked      (lock_hit_i && !(s3_op_q.replay && lock_idx_i == s3_op_q.mshr)),
+    .s3_gate        (s3_gate),
     .s3_victim_ok   (s3_victim_ok_q),
     .s3_part_ok     (s3_part_ok),
     .s3_mshr_free   (s3_mshr_free),

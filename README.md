@@ -97,7 +97,7 @@ planted-fault runs and the top-level tests.
 | pnr build, standard cells | under 40,000 for a whole-block layout | 214,154 | `make synth SYN_BUILD=pnr` |
 | RTL line points hit, cpu build | 90% per file and for the block | 99.8% (552 of 553), every file at least 94.4% | `make coverage` |
 | RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5% | `make coverage` |
-| test plan cover points hit, cpu build | every point | 56 of 61 | `make coverage` |
+| test plan cover points hit, cpu build | every point | 58 of 63 | `make coverage` |
 
 The synthesis figures come from one run on a snapshot of the tree taken while the partition units
 were being added, with `SYNTH_MEMORY_MAX_BITS=8320` (see the known issues). Layout was run on svl2_csr alone to
@@ -112,9 +112,9 @@ defaults of full cases and the RAM wrappers' elaboration-time macro choice. The 
 cover properties in `dv/tb/svl2_tb_cover.sv`, bound by module type into the tag pipe, MSHR,
 memory, write-back buffer, token and data units, and `build/coverage/report.txt` lists each with
 its count. On this machine, shared with other jobs and with `--jobs 2`, the unit part
-(`make coverage-unit`) took 41 minutes and the top-level part (`make coverage-test`) 30 minutes,
-25 of them building the two coverage models. They were run side by side, while `make coverage`
-runs them one after the other. The io build is not covered, because it has no test list yet.
+(`make coverage-unit`) took 41 minutes and the top-level part (`make coverage-test`) 17 minutes,
+14 of them building the two coverage models. The two parts were run separately, while
+`make coverage` runs them one after the other. The io build is not covered, because it has no test list yet.
 
 ## Known issues
 
