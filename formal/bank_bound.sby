@@ -1,8 +1,7 @@
-# bank response bound: with an environment that answers at once, a read-class request in the
-# bank is answered (grant or retry) within 22 cycles (the SVL2_FV_BOUND define below), and a
-# retry gets its credit within 22 cycles
-# bounded proof, depth 28 cycles from reset, so it covers only the requests taken into the
-# bank within the first cycles after the invalidation walk
+# grant bound for the first requests: with memory answering within 2 cycles and each l1 within
+# 1, every request taken into the bank is answered within 22 cycles (the defines below)
+# bounded proof, depth 28 cycles from reset, so it covers only the requests taken in the first
+# cycles after the invalidation walk (bank_bound_prove is the unbounded form)
 # the data path is cut as in bank.sby
 [options]
 mode bmc
@@ -12,7 +11,7 @@ depth 28
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D SVL2_FV_BOUND=22 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -D SVL2_FV_BOUND=22 -D SVL2_FV_MEM_BOUND=2 -D SVL2_FV_L1_BOUND=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx

@@ -24,6 +24,7 @@ module svl2_fv_bank (
     input logic fill_valid_i,
     input logic fill_mshr_i,
     input logic fill_beat_i,
+    input logic fill_err_i,
     input logic wbuf_gnt_i,
     input logic [1:0] token_ok_i,
     input logic [1:0] arb_token_ok_i,
@@ -164,7 +165,7 @@ module svl2_fv_bank (
       .fill_mshr_i       (fill_mshr_i),
       .fill_beat_i       (fill_beat_i),
       .fill_data_i       ('0),
-      .fill_err_i        (1'b0),
+      .fill_err_i        (fill_err_i),
       .fill_poison_i     (1'b0),
       .wbuf_req_valid_o  (wbuf_req_valid),
       .wbuf_req_line_o   (wbuf_req_line),
@@ -454,6 +455,8 @@ module svl2_fv_bank (
   // nothing arrives during reset
   assume_idle_in_reset :
   assume property (@(posedge clk_i) rst_ni || (!fill_valid_i && !wbuf_gnt_i));
+  assume_err_on_fill :
+  assume property (@(posedge clk_i) fill_valid_i || !fill_err_i);
 
   // the memory answers only reads it took, a beat of each number, and grants its one buffer
   // only while it is free
@@ -675,44 +678,175 @@ module svl2_fv_bank (
   mshr_ceiling_a :
   assert property (@(posedge clk_i) !rst_ni || !ceiling_bad);
 
-`ifdef SVL2_FV_BOUND
-  // response bound: with an environment that answers at once (the l1 takes responses and
-  // snoops, answers and acknowledges in the next cycle, the memory fills at once, tokens and
-  // ceilings never refuse), every read-class request in the bank is answered with a grant or
-  // a retry within ResponseBound cycles, and every retry gets its credit within CreditBound
-  localparam int unsigned ResponseBound = `SVL2_FV_BOUND;
-  localparam int unsigned CreditBound = `SVL2_FV_BOUND;
+  // corner cases the proof must reach
+  logic [Cores-1:0] wb_done_seen;
+  logic [Cores-1:0] wb_race_seen;
+  logic [Cores-1:0] dataless_seen;
+  logic [Cores-1:0] cu_lost_seen;
+  logic [Cores-1:0] credit_seen;
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      wb_done_seen[c] = rsp_take[c] && rsp[c].op == RSP_COMP && wr_op_q[c] == REQ_WRITE_BACK;
+      wb_race_seen[c] = snp_take[c] && wr_state_q[c] != WrIdle && wr_op_q[c] == REQ_WRITE_BACK
+          && wr_line_q[c] == line_id(snp[c].line);
+      dataless_seen[c] = rsp_take[c] && rsp[c].op == RSP_GRANT_E_DATALESS;
+      cu_lost_seen[c] = rsp_take[c] && rsp[c].op == RSP_GRANT_E && rd_op_q[c] == REQ_CLEAN_UNIQUE;
+      credit_seen[c] = rsp_take[c] && rsp[c].op == RSP_CREDIT;
+    end
+  end
 
-  assume_l1_takes :
-  assume property (@(posedge clk_i) rsp_pop_i == '1 && snp_pop_i == '1);
-  assume_l1_answers :
-  assume property (@(posedge clk_i) !rst_ni || ans_valid_q == '0 || snprsp_valid);
-  assume_l1_acks :
-  assume property (@(posedge clk_i) !rst_ni || ack_owed_q == '0 || ack_valid);
-  assume_memory_fills :
-  assume property (@(posedge clk_i) !rst_ni || rd_open_q == '0 || fill_valid_i);
-  assume_memory_buffers :
-  assume property (@(posedge clk_i) !rst_ni || !(wbuf_req_valid && !buf_busy_q) || wbuf_gnt_i);
+  logic [6:0] reach;
+  assign reach[0] = rst_ni && wb_done_seen != '0;
+  assign reach[1] = rst_ni && wb_race_seen != '0;
+  assign reach[2] = rst_ni && dataless_seen != '0;
+  assign reach[3] = rst_ni && cu_lost_seen != '0;
+  assign reach[4] = rst_ni && wbuf_done_valid && wbuf_done_dirty;
+  assign reach[5] = rst_ni && fill_valid_i && fill_err_i
+      && u_bank.u_mshr.list_valid[fill_mshr_i][0];
+  assign reach[6] = rst_ni && credit_seen != '0;
+
+  writeback_completion_c :
+  cover property (@(posedge clk_i) reach[0]);
+  writeback_snoop_race_c :
+  cover property (@(posedge clk_i) reach[1]);
+  dataless_grant_c :
+  cover property (@(posedge clk_i) reach[2]);
+  clean_unique_lost_c :
+  cover property (@(posedge clk_i) reach[3]);
+  dirty_victim_writeback_c :
+  cover property (@(posedge clk_i) reach[4]);
+  fill_error_with_waiter_c :
+  cover property (@(posedge clk_i) reach[5]);
+  retry_then_credit_c :
+  cover property (@(posedge clk_i) reach[6]);
+
+  // A reach run removes the invariants and expects this check to fail, which gives the trace
+  // of one corner case within the depth of the bank proof.
+`ifdef SVL2_FV_REACH
+  corner_case_absent :
+  assert property (@(posedge clk_i) !reach[`SVL2_FV_REACH]);
+`endif
+
+`ifdef SVL2_FV_BOUND
+  // Grant bound. The memory finishes each read within MemBound cycles of its request and
+  // grants a waiting write-back buffer within MemBound cycles. Each l1 takes a response or a
+  // snoop within L1Bound cycles of its offer, answers a snoop within L1Bound cycles and sends
+  // the ACK of a grant within L1Bound cycles. Tokens and ceilings never refuse. Every read-class
+  // request in the bank then has its grant or RETRY within ResponseBound cycles, every RETRY its
+  // CREDIT within ResponseBound cycles, and every write its outcome and COMP within
+  // ResponseBound cycles.
+  localparam int unsigned ResponseBound = `SVL2_FV_BOUND;
+  localparam int unsigned MemBound = `SVL2_FV_MEM_BOUND;
+  localparam int unsigned L1Bound = `SVL2_FV_L1_BOUND;
+  localparam int unsigned WaitBits = 7;
+  localparam int unsigned AgeBits = 4;
+
   assume_no_refusal :
   assume property (@(posedge clk_i) token_ok_i == '1 && arb_token_ok_i == '1
       && part_max_i == {2'd2, 2'd2});
 
-  logic [Cores-1:0][4:0] rd_wait_q;
-  logic [Cores-1:0][4:0] credit_wait_q;
+  // ages of what the environment owes
+  logic [Mshrs-1:0][AgeBits-1:0] fill_age_q;
+  logic [AgeBits-1:0] wbuf_age_q;
+  logic [Cores-1:0][AgeBits-1:0] rsp_age_q;
+  logic [Cores-1:0][AgeBits-1:0] snp_age_q;
+  logic [Cores-1:0][1:0][AgeBits-1:0] ans_age_q;
+  logic [Cores-1:0][AgeBits-1:0] ack_age_q;
+
+  function automatic logic [AgeBits-1:0] age_step(logic open, logic [AgeBits-1:0] age);
+    return open ? age + AgeBits'(age != '1) : '0;
+  endfunction
+
   always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < Cores; c++) begin
-      rd_wait_q[c] <= (rst_ni && rd_state_q[c] == RdInBank && !rsp_take[c])
-          ? rd_wait_q[c] + 5'(rd_wait_q[c] != '1) : '0;
-      credit_wait_q[c] <= (rst_ni && rd_state_q[c] == RdRetried && !rsp_take[c])
-          ? credit_wait_q[c] + 5'(credit_wait_q[c] != '1) : '0;
+    if (!rst_ni) begin
+      fill_age_q <= '0;
+      wbuf_age_q <= '0;
+      rsp_age_q  <= '0;
+      snp_age_q  <= '0;
+      ans_age_q  <= '0;
+      ack_age_q  <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        fill_age_q[m] <= (rd_req_valid && rd_req_mshr == 1'(m)) ? '0 :
+            age_step(rd_open_q[m], fill_age_q[m]);
+      end
+      wbuf_age_q <= age_step(wbuf_req_valid && !wbuf_gnt_i, wbuf_age_q);
+      for (int unsigned c = 0; c < Cores; c++) begin
+        rsp_age_q[c] <= age_step(rsp_valid[c] && !rsp_take[c], rsp_age_q[c]);
+        snp_age_q[c] <= age_step(snp_valid[c] && !snp_take[c], snp_age_q[c]);
+        ack_age_q[c] <= age_step(
+            ack_owed_q[c] && !(ack_valid && ack_core_i == 1'(c)), ack_age_q[c]
+        );
+        for (int unsigned a = 0; a < 2; a++) begin
+          ans_age_q[c][a] <= (snp_take[c] && ans_valid_q[c][0] == 1'(a)) ? '0 : age_step(
+              ans_valid_q[c][a] && !(snprsp_valid && snprsp_core_i == 1'(c)
+                         && snprsp_slot_i == 1'(a)),
+              ans_age_q[c][a]
+          );
+        end
+      end
     end
   end
-  response_bound_a :
-  assert property (@(posedge clk_i) !rst_ni || rd_wait_q[0] <= 5'(ResponseBound)
-      && rd_wait_q[1] <= 5'(ResponseBound));
-  credit_bound_a :
-  assert property (@(posedge clk_i) !rst_ni || credit_wait_q[0] <= 5'(CreditBound)
-      && credit_wait_q[1] <= 5'(CreditBound));
+
+  // the environment pays within its bounds
+  logic env_late;
+  always_comb begin
+    env_late = wbuf_age_q >= AgeBits'(MemBound);
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      env_late |= rd_open_q[m] && fill_age_q[m] >= AgeBits'(MemBound);
+    end
+    for (int unsigned c = 0; c < Cores; c++) begin
+      env_late |= rsp_age_q[c] >= AgeBits'(L1Bound) || snp_age_q[c] >= AgeBits'(L1Bound)
+          || ack_age_q[c] >= AgeBits'(L1Bound);
+      for (int unsigned a = 0; a < 2; a++) begin
+        env_late |= ans_valid_q[c][a] && ans_age_q[c][a] >= AgeBits'(L1Bound);
+      end
+    end
+  end
+  assume_environment_bounded :
+  assume property (@(posedge clk_i) !rst_ni || !env_late);
+
+  // one waiting counter per request slot
+  logic [Cores-1:0][WaitBits-1:0] rd_wait_q;
+  logic [Cores-1:0][WaitBits-1:0] credit_wait_q;
+  logic [Cores-1:0][WaitBits-1:0] wr_wait_q;
+
+  function automatic logic [WaitBits-1:0] wait_step(logic open, logic [WaitBits-1:0] count);
+    return open ? count + WaitBits'(count != '1) : '0;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_wait_q <= '0;
+      credit_wait_q <= '0;
+      wr_wait_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Cores; c++) begin
+        rd_wait_q[c] <= wait_step(rd_state_q[c] == RdInBank && !rsp_take[c], rd_wait_q[c]);
+        credit_wait_q[c] <= wait_step(rd_state_q[c] == RdRetried && !rsp_take[c], credit_wait_q[c]);
+        wr_wait_q[c] <= wait_step(
+            (wr_state_q[c] == WrInBank || wr_state_q[c] == WrDone) && !rsp_take[c], wr_wait_q[c]
+        );
+      end
+    end
+  end
+
+  logic bound_bad;
+  logic [Cores-1:0] bound_tight;
+  always_comb begin
+    bound_bad = 1'b0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      bound_bad |= rd_wait_q[c] > WaitBits'(ResponseBound)
+          || credit_wait_q[c] > WaitBits'(ResponseBound)
+          || wr_wait_q[c] > WaitBits'(ResponseBound);
+      bound_tight[c] = rd_wait_q[c] == WaitBits'(ResponseBound)
+          || credit_wait_q[c] == WaitBits'(ResponseBound);
+    end
+  end
+  grant_bound_a :
+  assert property (@(posedge clk_i) !rst_ni || !bound_bad);
+  grant_bound_reached_c :
+  cover property (@(posedge clk_i) rst_ni && bound_tight != '0);
 `endif
 
 endmodule

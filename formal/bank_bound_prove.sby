@@ -1,0 +1,55 @@
+# grant bound for every request: with memory answering within 2 cycles and each l1 within 1,
+# every request in the bank is answered within 40 cycles (the defines below)
+# unbounded proof by abc pdr, stopped after 900 s
+[options]
+mode prove
+timeout 900
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D SVL2_FV_BOUND=40 -D SVL2_FV_MEM_BOUND=2 -D SVL2_FV_L1_BOUND=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+prep -top svl2_fv_bank
+cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../rtl/svl2_pkg.sv
+../rtl/svl2_fifo.sv
+../rtl/svl2_rr_arb.sv
+../rtl/svl2_sram_1r1w.sv
+../rtl/svl2_sram_sp.sv
+../rtl/svl2_secded_enc.sv
+../rtl/svl2_secded_dec.sv
+../rtl/svl2_repl.sv
+../rtl/svl2_tagpipe_decide.sv
+../rtl/svl2_tagpipe.sv
+../rtl/svl2_wait_pool.sv
+../rtl/svl2_mshr.sv
+../rtl/svl2_snoop.sv
+../rtl/svl2_data.sv
+../rtl/svl2_credit.sv
+../rtl/svl2_quota.sv
+../rtl/svl2_bank.sv
+svl2_fv_bank.sv
+
+[file files.f]
+svl2_pkg.sv
+svl2_fifo.sv
+svl2_rr_arb.sv
+svl2_sram_1r1w.sv
+svl2_sram_sp.sv
+svl2_secded_enc.sv
+svl2_secded_dec.sv
+svl2_repl.sv
+svl2_tagpipe_decide.sv
+svl2_tagpipe.sv
+svl2_wait_pool.sv
+svl2_mshr.sv
+svl2_snoop.sv
+svl2_data.sv
+svl2_credit.sv
+svl2_quota.sv
+svl2_bank.sv
