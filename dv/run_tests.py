@@ -12,7 +12,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 CONFIGS = {"small": "CfgSmall", "full": "CfgFull"}
-SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv"]
+SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv", "dv/tb/svl2_tb_checkers.sv"]
 
 
 def read_list(path):

@@ -100,6 +100,78 @@ were being added, with `SYNTH_MEMORY_MAX_BITS=8320` (see the known issues). Layo
 check the flow: every net routed, no router DRC violation, and setup and hold slack positive
 at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid out.
 
+## Formal verification
+
+`make formal` runs the SymbiYosys proofs at the formal build (`CfgFormal`: 2 cores, 1 bank,
+2 sets, 2 ways, 2 MSHRs, 2 wait entries, 2 partitions). It prints one line per proof with its
+result and its depth, then the total time, and fails on any failed, undecided or unreached
+result.
+
+The bank proofs drive one `svl2_bank` (tag pipe, replacement, MSHRs, wait pool, snoop unit,
+data unit, quota and credit units) from `formal/svl2_fv_bank.sv`. Two abstract L1s with their
+port queues and an abstract memory close it. They follow the Interface Specification (sections
+Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
+addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
+one write transaction open, may drop a clean line or write an E line silently at any time, and
+answers snoops from the line's state, with a WriteBack in flight counted as modified. The
+memory answers only reads that it took, may answer a fill with an error, and has one
+write-back buffer. The port offers an operation only when the bank's busy-set, grant-entry and
+response-slot rules allow it. The data path is cut: the data RAM output is a free input and
+the RAM holds no bit errors, so no scrub is queued. Tokens are free inputs, the ceilings are
+free and steady, the minimums are zero and every way is allowed to both partitions.
+
+| property | proof | method | depth | result |
+|---|---|---|---|---|
+| single writer: no other core holds a line that a core holds in E or M (`single_writer_a`), and the E or M holder is the recorded exclusive owner or has its victim snoop due (`owner_recorded_a`) | bank | abc bmc3 | 24 | pass |
+| inclusion: every line an L1 holds has its presence bit or an MSHR victim record with its snoop due (`inclusion_a`), and the directory is consistent (`dir_consistent_a`) | bank | abc bmc3 | 24 | pass |
+| one transaction per line: no two MSHRs lock one line, request or victim (`one_transaction_per_line_a`) | bank | abc bmc3 | 24 | pass |
+| nothing duplicated: every grant, RETRY and COMP answers an open request of its core, so none is answered twice, every CREDIT answers one RETRY of its partition, and a write outcome only a write in the bank (`response_expected_a`, `outcome_expected_a`); that nothing is lost is the grant bound below | bank | abc bmc3 | 24 | pass |
+| a snoop never overtakes an unacknowledged grant (`snoop_after_ack_a`) | bank | abc bmc3 | 24 | pass |
+| MSHRs charged to a partition never above its ceiling (`mshr_ceiling_a`) | bank | abc bmc3 | 24 | pass |
+| grant within N = 40 cycles (`grant_bound_a`, assumptions below) for every request | bank_bound_prove | abc pdr, 900 s | unbounded | undecided after 900 s (fails) |
+| grant within 22 cycles under the same assumptions, for the requests taken in the first cycles after the invalidation walk | bank_bound | abc bmc3 | 28 | pass |
+
+The grant bound assumes what section Guarantees of the Interface Specification states: the
+memory finishes each read within M = 2 cycles and grants a waiting write-back buffer within M
+cycles, each L1 takes a response or snoop within K = 1 cycle and answers a snoop or sends an
+ACK within K cycles, and tokens and ceilings never refuse.
+
+Each `bank_reach` task removes the invariants, asserts that one corner case never happens and
+passes when that assertion fails within the depth of the bank proof. A case that is not
+reached there fails `make formal`.
+
+| corner case | bank_reach task | reached in step |
+|---|---|---|
+| a WriteBack completion | writeback_completion | not reached (step 27 in a deeper search) |
+| a WriteBack racing a snoop | writeback_snoop_race | 21 |
+| a dataless CleanUnique grant | dataless_grant | not reached (not by step 28 either) |
+| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not reached |
+| a dirty victim write-back | dirty_victim_writeback | not reached |
+| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | 12 |
+| a RETRY followed by its CREDIT | retry_then_credit | 18 |
+
+The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
+target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
+replay), the wait pool (order, no loss or duplicate), the memory master (one write per line in
+flight, no read of a pending line, by k-induction over 12 cycles), the core link (credit
+conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservations of a
+partition never above its ceiling).
+
+`make formal JOBS=2` took 2,088 s (34.8 minutes) for its 16 runs on a machine loaded by other
+builds, and failed on the four unreached corner cases and the undecided `bank_bound_prove`. On
+that machine `bank` took 568 s, `bank_bound` 1,056 s and each reach task 100 to 250 s.
+
+In simulation, `dv/tb/svl2_tb_checkers.sv` binds `svl2_tb_bank_checker` to every `svl2_bank` in
+the top-level testbench, so the properties above run in every Verilator test at the small and
+full builds. It follows each core's state of each line from the bank's own messages (grants,
+snoops and their answers, WriteBack and Evict) and mirrors the tag RAM from its write port. It
+checks the single writer at each grant, inclusion at each grant, presence change and victim
+release, one transaction per line and the ceiling every cycle, that every read, RETRY, CREDIT,
+write outcome and COMP answers exactly one open request, and that no read or RETRY stays open
+for more than 20,000 cycles, the request timeout of the L1 models (`+checker_wait_bound`
+raises it for a test that holds memory on purpose). The plusarg `+checker_trace` prints the
+events it sees.
+
 ## Known issues
 
 | item | reason |
@@ -117,5 +189,5 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | poisoned words | a single-bit error on a poisoned word is miscorrected into a clean word in 16 of the 72 bit positions (the reserved check pattern cannot be protected) |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
 | protocol models | `make model` does not finish: svl2_protocol explored 11.6 million states with 1.8 million still queued at its limit and found no error, and svl2_pipe also reached its limit; both must be cut down to finish within five minutes |
-| formal | `make formal` passes eight proofs (six unbounded, the bank invariants to depth 24, a response bound to depth 28) but is not yet part of CI; the depth-24 bank proof does not reach a WriteBack completion, a dataless CleanUnique grant or a dirty victim write-back, the depth-28 bound covers only requests taken in the first cycles after the invalidation walk, so a grant within a bound is not proved in general, and there is no proof of the whole top |
+| formal | `make formal` fails. The bank invariants (single writer, inclusion, one transaction per line, nothing duplicated, MSHR ceiling) are proved to depth 24 only, and a run of abc pdr on them (with fill errors tied off) stopped undecided after 1,200 s. Four of the seven corner cases are not reached within depth 24: a WriteBack completion (first reached in step 27 in a deeper search), a dataless CleanUnique grant (not reached by step 28, where that search was stopped), a CleanUnique that loses and a dirty victim write-back. The bank proof took 147 s to depth 24 in one run and 568 s on a loaded machine, and each further step takes about twice as long as the one before, so a run to depth 28 was stopped in step 22 after four minutes. The grant bound is checked to depth 28 for the first requests only, and bank_bound_prove ends undecided after 900 s, so a grant within a bound is not proved. Nothing is proved above the bank |
 | CI time | `.ci/run` takes about 21 minutes on 8 cores, over the ten-minute aim |
