@@ -186,7 +186,6 @@ events it sees.
 | synthesis memory limit | the write-back buffer data array of svl2_mem is 8,320 bits, over the flow's 4,096-bit limit, so `make synth` needs `SYNTH_MEMORY_MAX_BITS=8320` |
 | area of the pnr build | 214,154 cells, so neither a whole-block layout nor the 40,000-cell limit is met; layout unit by unit is not set up |
 | coverage | the coverage target (90% of lines and branches) is not built |
-| poisoned words | a single-bit error on a poisoned word is miscorrected into a clean word in 16 of the 72 bit positions (the reserved check pattern cannot be protected) |
 | pinned waiters | a miss that waits because every allowed way of its set is pinned is replayed only when the pinning MSHR frees; a long chain of takeovers on that MSHR can delay it without a bound |
 | protocol models | `make model` does not finish: svl2_protocol explored 11.6 million states with 1.8 million still queued at its limit and found no error, and svl2_pipe also reached its limit; both must be cut down to finish within five minutes |
 | formal | `make formal` fails. The bank invariants (single writer, inclusion, one transaction per line, nothing duplicated, MSHR ceiling) are proved to depth 24 only, and a run of abc pdr on them (with fill errors tied off) stopped undecided after 1,200 s. Four of the seven corner cases are not reached within depth 24: a WriteBack completion (first reached in step 27 in a deeper search), a dataless CleanUnique grant (not reached by step 28, where that search was stopped), a CleanUnique that loses and a dirty victim write-back. The bank proof took 147 s to depth 24 in one run and 568 s on a loaded machine, and each further step takes about twice as long as the one before, so a run to depth 28 was stopped in step 22 after four minutes. The grant bound is checked to depth 28 for the first requests only, and bank_bound_prove ends undecided after 900 s, so a grant within a bound is not proved. Nothing is proved above the bank |
