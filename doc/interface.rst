@@ -1173,10 +1173,9 @@ following.
 * Progress. Every request is answered within a bounded time, and the MSHR use of a partition
   never exceeds its ceiling.
 
-The progress bound is stated at the formal configuration (``CfgFormal``), where it is checked.
-The environment is assumed to answer within two limits. The memory returns the last R beat of
-every read within M = 2 cycles of the read request and grants a waiting write-back buffer within
-M cycles. Each L1 takes every RSP and SNP message within K = 1 cycle of its offer, answers every
+The progress bound is stated at the formal configuration (``CfgFormal``), with an environment
+that answers within two limits. The memory returns the last R beat of every read within M = 2
+cycles of the read request and grants a waiting write-back buffer within M cycles. Each L1 takes every RSP and SNP message within K = 1 cycle of its offer, answers every
 snoop within K cycles of taking it and returns the ACK of every grant within K cycles. Tokens and
 MSHR ceilings are assumed not to refuse. Under these assumptions a read-class request taken into
 a bank has its grant or RETRY within N = 40 cycles, every RETRY has its CREDIT within N cycles,
