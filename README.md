@@ -180,6 +180,78 @@ its count. On this machine, shared with other jobs and with `--jobs 2`, the unit
 14 of them building the two coverage models. The two parts were run separately, while
 `make coverage` runs them one after the other. The io build is not covered, because it has no test list yet.
 
+## Formal verification
+
+`make formal` runs the SymbiYosys proofs at the formal build (`CfgFormal`: 2 cores, 1 bank,
+2 sets, 2 ways, 2 MSHRs, 2 wait entries, 2 partitions). It prints one line per proof with its
+result and its depth, then the total time, and fails on any failed, undecided or unreached
+result.
+
+The bank proofs drive one `svl2_bank` (tag pipe, replacement, MSHRs, wait pool, snoop unit,
+data unit, quota and credit units) from `formal/svl2_fv_bank.sv`. Two abstract L1s with their
+port queues and an abstract memory close it. They follow the Interface Specification (sections
+Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
+addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
+one write transaction open, may drop a clean line or write an E line silently at any time, and
+answers snoops from the line's state, with a WriteBack in flight counted as modified. The
+memory answers only reads that it took, may answer a fill with an error, and has one
+write-back buffer. The port offers an operation only when the bank's busy-set, grant-entry and
+response-slot rules allow it. The data path is cut: the data RAM output is a free input and
+the RAM holds no bit errors, so no scrub is queued. Tokens are free inputs, the ceilings are
+free and steady, the minimums are zero and every way is allowed to both partitions.
+
+| property | proof | method | depth | result |
+|---|---|---|---|---|
+| single writer: no other core holds a line that a core holds in E or M (`single_writer_a`), and the E or M holder is the recorded exclusive owner or has its victim snoop due (`owner_recorded_a`) | bank | abc bmc3 | 24 | pass |
+| inclusion: every line an L1 holds has its presence bit or an MSHR victim record with its snoop due (`inclusion_a`), and the directory is consistent (`dir_consistent_a`) | bank | abc bmc3 | 24 | pass |
+| one transaction per line: no two MSHRs lock one line, request or victim (`one_transaction_per_line_a`) | bank | abc bmc3 | 24 | pass |
+| nothing duplicated: every grant, RETRY and COMP answers an open request of its core, so none is answered twice, every CREDIT answers one RETRY of its partition, and a write outcome only a write in the bank (`response_expected_a`, `outcome_expected_a`); that nothing is lost is the grant bound below | bank | abc bmc3 | 24 | pass |
+| a snoop never overtakes an unacknowledged grant (`snoop_after_ack_a`) | bank | abc bmc3 | 24 | pass |
+| MSHRs charged to a partition never above its ceiling (`mshr_ceiling_a`) | bank | abc bmc3 | 24 | pass |
+| grant within N = 40 cycles (`grant_bound_a`, assumptions below) for every request | bank_bound_prove | abc pdr, 900 s | unbounded | undecided after 900 s (fails) |
+| grant within 22 cycles under the same assumptions, for the requests taken in the first cycles after the invalidation walk | bank_bound | abc bmc3 | 28 | pass |
+
+The grant bound assumes what section Guarantees of the Interface Specification states: the
+memory finishes each read within M = 2 cycles and grants a waiting write-back buffer within M
+cycles, each L1 takes a response or snoop within K = 1 cycle and answers a snoop or sends an
+ACK within K cycles, and tokens and ceilings never refuse.
+
+Each `bank_reach` task removes the invariants, asserts that one corner case never happens and
+passes when that assertion fails within the depth of the bank proof. A case that is not
+reached there fails `make formal`.
+
+| corner case | bank_reach task | reached in step |
+|---|---|---|
+| a WriteBack completion | writeback_completion | not reached (step 27 in a deeper search) |
+| a WriteBack racing a snoop | writeback_snoop_race | 21 |
+| a dataless CleanUnique grant | dataless_grant | not reached (not by step 28 either) |
+| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not reached |
+| a dirty victim write-back | dirty_victim_writeback | not reached |
+| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | 12 |
+| a RETRY followed by its CREDIT | retry_then_credit | 18 |
+
+The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
+target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
+replay), the wait pool (order, no loss or duplicate), the memory master (one write per line in
+flight, no read of a pending line, by k-induction over 12 cycles), the core link (credit
+conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservations of a
+partition never above its ceiling).
+
+`make formal JOBS=2` took 2,088 s (34.8 minutes) for its 16 runs on a machine loaded by other
+builds, and failed on the four unreached corner cases and the undecided `bank_bound_prove`. On
+that machine `bank` took 568 s, `bank_bound` 1,056 s and each reach task 100 to 250 s.
+
+In simulation, `dv/tb/svl2_tb_checkers.sv` binds `svl2_tb_bank_checker` to every `svl2_bank` in
+the top-level testbench, so the properties above run in every Verilator test at the small and
+full builds. It follows each core's state of each line from the bank's own messages (grants,
+snoops and their answers, WriteBack and Evict) and mirrors the tag RAM from its write port. It
+checks the single writer at each grant, inclusion at each grant, presence change and victim
+release, one transaction per line and the ceiling every cycle, that every read, RETRY, CREDIT,
+write outcome and COMP answers exactly one open request, and that no read or RETRY stays open
+for more than 20,000 cycles, the request timeout of the L1 models (`+checker_wait_bound`
+raises it for a test that holds memory on purpose). The plusarg `+checker_trace` prints the
+events it sees.
+
 ## Known issues
 
 | item | reason |
