@@ -199,7 +199,11 @@ module svl2_fv_bank (
       .rsv_part_o        (rsv_part),
       .retry_pending_o   (retry_pending),
       .token_ok_i        (token_ok_i),
-      .arb_token_ok_i    (arb_token_ok_i)
+      .arb_token_ok_i    (arb_token_ok_i),
+      .io_rsp_ok_o       (),
+      .io_rsp_valid_o    (),
+      .io_rsp_o          (),
+      .io_rsp_pop_i      (1'b0)
   );
 
   // Two abstract l1s with their port queues. Lines are drawn from six addresses, three per

@@ -147,7 +147,11 @@ module svl2_fv_mshr (
       .wbuf_l2_idx_i         (1'b0),
       .wbuf_done_valid_o     (wbuf_done_valid),
       .wbuf_done_idx_o       (wbuf_done_idx),
-      .wbuf_done_dirty_o     (wbuf_done_dirty)
+      .wbuf_done_dirty_o     (wbuf_done_dirty),
+      .io_rsp_ok_i           (1'b0),
+      .io_base_valid_i       (1'b0),
+      .io_base_mshr_i        ('0),
+      .io_base_line_i        ('0)
   );
 
   logic op_accept;

@@ -86,7 +86,7 @@ module svl2_credit #(
         if (r < Cfg.cores) begin
           req_elig[p][r] = req_elig[p][r] && rsp_ok_i[r];
         end
-        if (r == RequesterIo) begin
+        if ((Cfg.io_enable != 0) && r == RequesterIo) begin
           req_elig[p][r] = req_elig[p][r] && io_rsp_ok_i;
         end
       end

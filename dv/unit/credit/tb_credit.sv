@@ -194,7 +194,8 @@ module tb_credit
         .rsv_wait_count_o (rsv_wait_count[b]),
         .pending_o        (pending[b]),
         .gate_o           (gate[b]),
-        .wait_hold_o      (wait_hold[b])
+        .wait_hold_o      (wait_hold[b]),
+        .io_rsp_ok_i      (1'b1)
     );
   end
 

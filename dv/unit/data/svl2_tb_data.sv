@@ -63,7 +63,13 @@ module svl2_tb_data;
       .corr_err_o   (corr_err),
       .scrub_drop_o (scrub_drop),
       .err_valid_o  (err_valid),
-      .err_line_o   (err_line)
+      .err_line_o   (err_line),
+      .io_valid_o   (),
+      .io_rsp_o     (),
+      .io_pop_i     (1'b0),
+      .base_valid_o (),
+      .base_mshr_o  (),
+      .base_line_o  ()
   );
 
   // reference state of the array

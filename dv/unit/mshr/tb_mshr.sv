@@ -157,7 +157,11 @@ module tb_mshr #(
       .wbuf_l2_idx_i         (wbuf_l2_idx_i),
       .wbuf_done_valid_o     (wbuf_done_valid_o),
       .wbuf_done_idx_o       (wbuf_done_idx_o),
-      .wbuf_done_dirty_o     (wbuf_done_dirty_o)
+      .wbuf_done_dirty_o     (wbuf_done_dirty_o),
+      .io_rsp_ok_i           (1'b0),
+      .io_base_valid_i       (1'b0),
+      .io_base_mshr_i        ('0),
+      .io_base_line_i        ('0)
   );
 
   svl2_snoop #(

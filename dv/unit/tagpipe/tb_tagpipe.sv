@@ -381,7 +381,9 @@ module tb_tagpipe #(
       .credit_ready_o    (credit_ready),
       .credit_requeue_o  (credit_requeue),
       .adm_s4_o          (adm_s4),
-      .adm_s3_o          (adm_s3)
+      .adm_s3_o          (adm_s3),
+      .io_rsp_ok_o       (),
+      .io_rsp_pop_i      (1'b0)
   );
 
   // address helpers
