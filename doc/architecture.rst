@@ -560,18 +560,18 @@ Reads enter a four-entry AR queue. A splitter walks the head burst one line segm
 (the run of beats of the burst that falls in one line) and allocates a slot per segment. A WRAP
 burst of 64 bytes or less is one segment. A longer WRAP burst that starts inside a line comes
 back to that line at its end. Its last segment takes no new slot and returns its beats from the
-first segment's slot, which is kept until then, so every byte of the line comes from one read. Each segment goes into an order
-queue, and the returner sends its beats on R in burst order once its slot holds the data,
-through a two-entry output queue. R beats therefore leave in the order in which AR was accepted,
-which the per-ID order allows.
+first segment's slot, which is kept until then, so every byte of the line comes from one read.
+Each segment goes into an order queue, and the returner sends its beats on R in burst order once
+its slot holds the data, through a two-entry output queue. R beats therefore leave in the order
+in which AR was accepted, which the per-ID order allows.
 
 Writes enter a four-entry burst table. W beats are taken for the oldest burst that still has
 beats to come. The first beat in a line allocates a slot in state Collect, each beat writes its
-bytes and strobes, and the segment becomes Ready at its last beat in the line. The first line
-of a WRAP burst that comes back to it stays in Collect until the burst's last beat, so that line
-is written by one request and the burst takes effect in it at one point. The table counts
-the segments of each burst and their COMP responses, and B is sent from the oldest burst when
-its last beat is in and every segment has completed. B responses leave in AW order.
+bytes and strobes, and the segment becomes Ready at its last beat in the line. The first line of
+a WRAP burst that comes back to it stays in Collect until the burst's last beat, so that line is
+written by one request and the burst takes effect in it at one point. The table counts the
+segments of each burst and their COMP responses, and B is sent from the oldest burst when its
+last beat is in and every segment has completed. B responses leave in AW order.
 
 Each bank has a request head register that latches a Ready slot, round-robin over the slots,
 and holds it until the arbiter takes it. A fresh request is charged to PORT_PART[4], and a
