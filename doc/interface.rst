@@ -1516,10 +1516,12 @@ the L2, and it is OKAY. A write into a poisoned word leaves it poisoned unless t
 all eight of its bytes. A beat size above 16 bytes is taken as 16 bytes, a FIXED burst is taken
 as INCR, and a beat whose strobes are all low writes nothing.
 
-An io write takes effect in each of its lines at one point between its AW handshake and its B
-response. An io read returns for each line the value that the line held at one point between
-its AR handshake and the R beat that carries the last of its bytes in that line. Between an io
-access and a core access to one line, the order is free within these bounds.
+An io write takes effect in each line that it writes at one point between its AW handshake and
+its B response. An io read returns for each line the value that the line held at one point
+between its AR handshake and the R beat that carries the last of its bytes in that line. A WRAP
+burst that starts inside a line and covers more than one line comes back to that line in its
+last beats, and its two parts in that line are separate requests, each with a point of its own.
+Between an io access and a core access to one line, the order is free within these bounds.
 
 APB
 ---

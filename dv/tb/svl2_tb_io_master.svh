@@ -16,19 +16,21 @@ class svl2_tb_io_burst;
   logic [1:0] kind;
   bit lock;
 
-  // per beat: the line it falls in, its bytes in that line and, for writes, the W payload
-  line_addr_t beat_line[$];
+  // per beat: its visit, its bytes in the line and, for writes, the W payload
+  int beat_visit[$];
   logic [LineBytes-1:0] beat_mask[$];
   logic [IoDataBits-1:0] wdata[$];
   logic [IoBeatBytes-1:0] wstrb[$];
 
-  // lines in the order first touched, with the last beat that touches each
-  line_addr_t lines[$];
-  int last_beat[line_addr_t];
-  logic [LineBytes-1:0] line_strb[line_addr_t];
-  line_data_t line_data[line_addr_t];
+  // a visit is a run of beats in one line; a WRAP burst that starts inside a line and spans
+  // more than one line comes back to that line in a second visit, which is a request of its own
+  line_addr_t visit_line[$];
+  int visit_last_beat[$];
+  logic [LineBytes-1:0] visit_strb[$];
+  line_data_t visit_data[$];
   svl2_tb_io_write handles[$];
-  svl2_tb_io_read_line views[line_addr_t];
+  svl2_tb_io_read_line views[$];
+  line_addr_t lines[$];
 
   // progress
   bit addr_done;
@@ -260,13 +262,20 @@ class svl2_tb_io_master;
       logic [IoBeatBytes-1:0] strb = '0;
       int first;
       int last;
+      int v = b.visit_line.size() - 1;
       beat_bytes(a, b.size, first, last);
-      if (!b.last_beat.exists(line)) begin
-        b.lines.push_back(line);
-        b.line_strb[line] = '0;
-        b.line_data[line] = model.get(line).data;
+      if (n == 0 || b.visit_line[v] != line) begin
+        bit seen = 0;
+        foreach (b.lines[i]) if (b.lines[i] == line) seen = 1;
+        if (!seen) b.lines.push_back(line);
+        b.visit_line.push_back(line);
+        b.visit_last_beat.push_back(n);
+        b.visit_strb.push_back('0);
+        b.visit_data.push_back(model.get(line).data);
+        v++;
       end
-      b.last_beat[line] = n;
+      b.visit_last_beat[v] = n;
+      b.beat_visit.push_back(v);
       for (int k = first; k <= last; k++) begin
         int lane = k % IoBeatBytes;
         mask[k] = 1'b1;
@@ -277,13 +286,12 @@ class svl2_tb_io_master;
           if (value == golden) value = ~golden;
           strb[lane] = 1'b1;
           data[lane*8+:8] = value;
-          b.line_strb[line][k] = 1'b1;
-          b.line_data[line][k*8+:8] = value;
+          b.visit_strb[v][k] = 1'b1;
+          b.visit_data[v][k*8+:8] = value;
         end else if (write) begin
           data[lane*8+:8] = 8'($urandom());
         end
       end
-      b.beat_line.push_back(line);
       b.beat_mask.push_back(mask);
       b.wdata.push_back(data);
       b.wstrb.push_back(strb);
@@ -371,6 +379,14 @@ class svl2_tb_io_master;
     end
   endfunction
 
+  function void trace(svl2_tb_io_burst b, string what);
+    foreach (b.lines[i]) begin
+      model.trace(b.lines[i], $sformatf("io %s burst %0d %s ID %0d addr 0x%010h len %0d size %0d %s",
+                                        b.write ? "write" : "read", b.serial, what, b.id, b.addr,
+                                        b.len, b.size, b.kind == AxiBurstWrap ? "WRAP" : "INCR"));
+    end
+  endfunction
+
   function void finish(svl2_tb_io_burst b);
     b.done = 1;
     b.finished = now;
@@ -407,13 +423,13 @@ class svl2_tb_io_master;
     svl2_tb_io_burst b;
     if (!(out_awvalid && in_awready)) return;
     b = aw_q.pop_front();
+    trace(b, "AW");
     bursts_taken++;
     b.addr_done = 1;
     b.addr_at = now;
-    foreach (b.lines[i]) begin
-      line_addr_t line = b.lines[i];
-      b.handles.push_back(io_model.write_start(b.serial, line, b.line_strb[line],
-                                               b.line_data[line]));
+    foreach (b.visit_line[v]) begin
+      b.handles.push_back(io_model.write_start(b.serial, b.visit_line[v], b.visit_strb[v],
+                                               b.visit_data[v]));
     end
     writes_by_id[int'(b.id)].push_back(b);
   endfunction
@@ -431,10 +447,11 @@ class svl2_tb_io_master;
     svl2_tb_io_burst b;
     if (!(out_arvalid && in_arready)) return;
     b = ar_q.pop_front();
+    trace(b, "AR");
     bursts_taken++;
     b.addr_done = 1;
     b.addr_at = now;
-    foreach (b.lines[i]) b.views[b.lines[i]] = io_model.read_start(b.serial, b.lines[i]);
+    foreach (b.visit_line[v]) b.views.push_back(io_model.read_start(b.serial, b.visit_line[v]));
     reads_by_id[int'(b.id)].push_back(b);
     begin
       int busy_ids = 0;
@@ -446,9 +463,9 @@ class svl2_tb_io_master;
   // R beats follow AR order per ID and bursts are not interleaved
   function void accept_r();
     svl2_tb_io_burst b;
-    line_addr_t line;
     line_data_t data;
     int n;
+    int v;
     if (!(in_rvalid && out_rready)) return;
     if (r_open != null && in_rid != r_open.id) begin
       fail($sformatf("R beat of ID %0d between beats of burst %0d (ID %0d)", in_rid, r_open.serial,
@@ -466,14 +483,14 @@ class svl2_tb_io_master;
     if (in_rresp != AxiRespOkay && in_rresp != AxiRespSlverr) begin
       fail($sformatf("burst %0d beat %0d: RRESP %0d", b.serial, n, in_rresp));
     end
-    line = b.beat_line[n];
+    v = b.beat_visit[n];
     data = '0;
     for (int k = 0; k < LineBytes; k++) begin
       if (b.beat_mask[n][k]) data[k*8+:8] = in_rdata[(k%IoBeatBytes)*8+:8];
     end
     read_bytes += $countones(b.beat_mask[n]);
-    io_model.read_beat(b.views[line], b.beat_mask[n], data, in_rresp);
-    if (b.last_beat[line] == n) io_model.read_done(b.views[line]);
+    io_model.read_beat(b.views[v], b.beat_mask[n], data, in_rresp);
+    if (b.visit_last_beat[v] == n) io_model.read_done(b.views[v]);
     b.r_beats++;
     if (in_rlast != (b.r_beats == int'(b.len) + 1)) begin
       fail($sformatf("burst %0d: RLAST %0b on beat %0d of %0d", b.serial, in_rlast, n,
@@ -555,11 +572,12 @@ class svl2_tb_io_master;
     end
   endfunction
 
-  function void drive();
+  // eager drives every channel that has work, without random gaps
+  function void drive(bit eager = 0);
     svl2_tb_io_burst b;
     if (!(out_awvalid && !in_awready)) begin
       out_awvalid = 0;
-      if (aw_q.size() != 0 && !chance(addr_gap_pct)) begin
+      if (aw_q.size() != 0 && (eager || !chance(addr_gap_pct))) begin
         b = aw_q[0];
         out_awvalid = 1;
         out_awid = b.id;
@@ -572,7 +590,8 @@ class svl2_tb_io_master;
     end
     if (!(out_wvalid && !in_wready)) begin
       out_wvalid = 0;
-      if (w_q.size() != 0 && (w_before_aw || w_q[0].addr_done) && !chance(w_gap_pct)) begin
+      if (w_q.size() != 0 && (w_before_aw || w_q[0].addr_done) && (eager || !chance(w_gap_pct)))
+      begin
         b = w_q[0];
         out_wvalid = 1;
         out_wdata = b.wdata[b.w_sent];
@@ -582,7 +601,7 @@ class svl2_tb_io_master;
     end
     if (!(out_arvalid && !in_arready)) begin
       out_arvalid = 0;
-      if (ar_q.size() != 0 && !chance(addr_gap_pct)) begin
+      if (ar_q.size() != 0 && (eager || !chance(addr_gap_pct))) begin
         b = ar_q[0];
         out_arvalid = 1;
         out_arid = b.id;

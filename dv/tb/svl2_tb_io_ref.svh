@@ -24,11 +24,11 @@ class svl2_tb_io_read_line;
   line_data_t data;
 endclass
 
-// An io write takes effect at one point between its AW handshake and its B response. The model
-// applies it at the first grant or memory write of the line that shows the written bytes, or
-// at the B response, whichever comes first. Writes to one line from one ID are applied in AW
-// order. An io read may return any value that the line held between its AR handshake and the
-// beat that returns the last of its bytes in the line.
+// Each line visit of an io write takes effect at one point between its AW handshake and its B
+// response. The model applies it at the first grant or memory write of the line that shows the
+// written bytes, or at the B response, whichever comes first. Visits of one line from one ID
+// are applied in AW and beat order. Each line visit of an io read may return any value that the
+// line held between its AR handshake and the beat that returns the visit's last byte.
 class svl2_tb_io_ref;
   svl2_tb_ref model;
   part_id_t part;
@@ -157,6 +157,10 @@ class svl2_tb_io_ref;
         commit(line, i + 1, grant ? "a grant" : "a memory write");
         return;
       end
+    end
+    for (int w = 0; w < WordsPerLine; w++) begin
+      model.trace(line, $sformatf("word %0d seen %016h, golden %016h, with io writes %016h", w,
+                                  data[w*64+:64], rec.data[w*64+:64], want_data[w*64+:64]));
     end
   endfunction
 

@@ -401,7 +401,7 @@ task automatic test_io_reset();
     // after the models' reset at this edge, so ARVALID is high in the first cycle after reset
     #0.1;
     first = io_master.read_line(l1[0].footprint[r], io_id_t'(r));
-    io_master.drive();
+    io_master.drive(1);
     io_drive();
     @(negedge clk);
     expect_true(s_axi_arvalid === 1'b1, "io_reset: ARVALID low in the first cycle after reset");
