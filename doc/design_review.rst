@@ -9,7 +9,8 @@ as it stood, with its severity, the fix now in the architecture or the reason fo
 test or run that covers it. Rows R1 to R15 come from the first review. Rows S1 to S6 come from a
 second review of the plan with those fixes in, and their fixes are part of the Saverne-L2
 Interface Specification and the Saverne-L2 Architecture Reference. Tests are named as in
-``dv/tests/cases/tests.txt`` and other runs by their make target.
+``dv/tests/cases/tests.txt``, io tests as in ``dv/tests/cases/tests_io.txt``, and other runs by
+their make target.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -61,7 +62,8 @@ Interface Specification and the Saverne-L2 Architecture Reference. Tests are nam
      - Data corruption
      - Dirty snoop data that is not a victim eviction is always written into the L2 with dirty
        set, in the pass that answers the request.
-     - ``dirty_forward_small`` and ``random_small_3``. The io read is not built.
+     - ``dirty_forward_small`` and ``random_small_3``, and for the io read ``io_owned_read_small``
+       and ``io_owned_read_full``
    * - R6
      - A WriteBack that meets a full wait pool is answered RETRY, and a maintenance step refused
        for quota starves because freed MSHRs are reserved for cores.
@@ -85,7 +87,7 @@ Interface Specification and the Saverne-L2 Architecture Reference. Tests are nam
      - Data corruption
      - Poison is kept per 64-bit word as a reserved check pattern, travels on RSP, WriteBack and
        SNPRSP, and is cleared only when a whole word is written with good data.
-     - ``poison_small``. The io half is not built.
+     - ``poison_small``, and for the io half ``io_poison_small`` and ``io_poison_full``
    * - R9
      - A dirty victim's write-back gets SLVERR. A later read of the line fetches the old copy
        from memory with OKAY and delivers stale data without poison.
@@ -169,9 +171,8 @@ Interface Specification and the Saverne-L2 Architecture Reference. Tests are nam
        line with the old byte 32.
      - Data corruption
      - The recall, the merge and the write are one transaction that keeps the line's MSHR lock
-       from the recall until the merged data is in the L2. This belongs to the io build, which
-       is not built yet.
-     - Not built (io build)
+       from the recall until the merged data is in the L2.
+     - ``io_write_race_small``, ``io_write_race_full`` and ``io_random_small_2``
    * - S4
      - Core 0 sends eight misses to bank 0 while its grant table is empty, so all are admitted.
        The fills return while its ACKs are delayed, and the fifth grant finds every entry in

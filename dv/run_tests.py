@@ -11,7 +11,12 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
-CONFIGS = {"small": "CfgSmall", "full": "CfgFull"}
+CONFIGS = {
+    "cpu": {"small": "CfgSmall", "full": "CfgFull"},
+    "io": {"small": "CfgSmallIo", "full": "CfgFullIo"},
+}
+LISTS = {"cpu": "dv/tests/cases/tests.txt", "io": "dv/tests/cases/tests_io.txt"}
+RTL_LISTS = {"cpu": "rtl/svl2.f", "io": "rtl/svl2_io.f"}
 SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv"]
 
 
@@ -25,7 +30,7 @@ def read_list(path):
         if len(fields) != 5:
             sys.exit(f"{path}:{number}: expected name | config | seed | plusargs | expected")
         name, config, seed, plusargs, expected = fields
-        if config not in CONFIGS:
+        if config not in CONFIGS["cpu"]:
             sys.exit(f"{path}:{number}: unknown config {config}")
         known = None
         if expected.startswith("known"):
@@ -37,11 +42,11 @@ def read_list(path):
     return tests
 
 
-def build(config, build_dir, rtl_list, jobs):
+def build(variant, config, build_dir, rtl_list, jobs):
     mdir = build_dir / config
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "--top-module", "svl2_tb_top", f"-DSVL2_CFG={CONFIGS[config]}", "-f", str(rtl_list),
+           "--top-module", "svl2_tb_top", f"-DSVL2_CFG={CONFIGS[variant][config]}", "-f", str(rtl_list),
            "+incdir+dv/tb", *SOURCES, "--Mdir", str(mdir), "-o", "Vsvl2_tb",
            "--output-split", "20000", "--output-split-cfuncs", "2000", "-j", str(jobs)]
     env = dict(os.environ)
@@ -81,32 +86,34 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/dv", help="build and log folder")
     parser.add_argument("--filter", default="", help="regular expression on test names")
-    parser.add_argument("--list", default=str(REPO / "dv/tests/cases/tests.txt"))
-    parser.add_argument("--rtl", default="rtl/svl2.f", help="RTL file list, from the repository root")
+    parser.add_argument("--list", help="test list, by default the variant's")
+    parser.add_argument("--rtl", help="RTL file list from the repository root, by default the variant's")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--plusargs", default="", help="added to every run")
     parser.add_argument("--variant", default="cpu", choices=["cpu", "io"])
     args = parser.parse_args()
-    if args.variant == "io":
-        # the io build's slave bridge is not built yet, so there is no io test to run
-        print("io variant: the io slave bridge is not built; no io test exists")
-        print("0 passed, 1 failed")
-        sys.exit(1)
-
+    test_list = Path(args.list or REPO / LISTS[args.variant])
     build_dir = Path(args.build)
     if not build_dir.is_absolute():
         build_dir = REPO / build_dir
+    # the io build keeps its binaries apart, so neither variant rebuilds the other's
+    if args.variant != "cpu":
+        build_dir = build_dir / args.variant
     log_dir = build_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    rtl_list = Path(args.rtl)
+    rtl_list = Path(args.rtl or RTL_LISTS[args.variant])
     if not rtl_list.is_absolute():
         rtl_list = REPO / rtl_list
 
-    tests = [t for t in read_list(args.list) if re.search(args.filter, t["name"])]
+    tests = [t for t in read_list(test_list) if re.search(args.filter, t["name"])]
+    if not tests:
+        print(f"no test of {test_list} matches {args.filter!r}")
+        print("0 passed, 1 failed")
+        return 1
     binaries = {}
     for config in sorted({t["config"] for t in tests}):
-        binary, log = build(config, build_dir, rtl_list, args.jobs)
+        binary, log = build(args.variant, config, build_dir, rtl_list, args.jobs)
         if binary is None:
             print(f"build of {config} failed, see {log}")
         binaries[config] = binary
