@@ -76,7 +76,7 @@ planted-fault runs and the top-level tests.
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
 | APB register file, counters, error status and interrupt | built except the maintenance registers |
 | cache maintenance operations | not built |
-| io build with the 128-bit I/O-coherent AXI4 slave | not built |
+| io build with the 128-bit I/O-coherent AXI4 slave | built, top-level tests (`make test VARIANT=io`) |
 
 ## Measured results
 
@@ -92,6 +92,8 @@ planted-fault runs and the top-level tests.
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.371 | `make test`, stream_retry_full |
+| io reads of resident lines, whole-line bursts, 16 outstanding | none given | 0.249 lines per cycle | `make test VARIANT=io`, io_throughput_full |
+| io full-line writes of resident lines, 16 outstanding | none given | 0.250 lines per cycle | `make test VARIANT=io`, io_throughput_full |
 | full build, standard cells and macros | | 550,838 cells, 192 macros | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -895 ps | `make synth` |
 | pnr build, standard cells | under 40,000 for a whole-block layout | 214,154 | `make synth SYN_BUILD=pnr` |
@@ -106,7 +108,6 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 | item | reason |
 |---|---|
 | cache maintenance operations | not built; CMO_CTRL, CMO_ADDR_LO, CMO_ADDR_HI and CMO_STATUS answer PSLVERR, so reset_regs_small and reset_regs_full fail and are listed as known |
-| io build | the io slave bridge is not built; its ports hold ready low and `make test VARIANT=io` fails because no io test exists |
 | isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream |
 | fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
 | stream_dirty_full | 0.444 lines per cycle against 0.5; the MSHR lifetime of about 72 cycles at 50 cycles of memory latency limits a clean stream to the same figure |
