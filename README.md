@@ -52,6 +52,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit and credit units, and a bring-up test of the io slave with idle cores |
 | `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt`, ending in `N passed, N failed` |
+| `make test VARIANT=io` | top-level tests of `dv/tests/cases/tests_io.txt` on CfgSmallIo and CfgFullIo, io tests and a few cpu tests |
 | `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
 | `make model` | rumur models of the message protocol and the tag pipe (outside CI) |
@@ -75,7 +76,7 @@ planted-fault runs and the top-level tests.
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
 | APB register file, counters, error status and interrupt | built except the maintenance registers |
 | cache maintenance operations | not built |
-| io build with the 128-bit I/O-coherent AXI4 slave | built, bring-up test in `make unit` |
+| io build with the 128-bit I/O-coherent AXI4 slave | built, top-level tests (`make test VARIANT=io`) and a bring-up test in `make unit` |
 
 ## Measured results
 
@@ -91,8 +92,8 @@ planted-fault runs and the top-level tests.
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.371 | `make test`, stream_retry_full |
-| io reads of whole lines that hit, 16-beat INCR bursts | | 0.247 lines per cycle (the slave's limit is 0.25) | `make unit-io`, full build |
-| io writes of whole lines that hit | | 0.247 lines per cycle | `make unit-io`, full build |
+| io reads of resident lines, whole-line bursts, 16 outstanding | none given | 0.249 lines per cycle | `make test VARIANT=io`, io_throughput_full |
+| io full-line writes of resident lines, 16 outstanding | none given | 0.250 lines per cycle | `make test VARIANT=io`, io_throughput_full |
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
 | io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
 | full build, standard cells and macros | | 550,838 cells, 192 macros | `make synth` |
