@@ -1520,8 +1520,9 @@ An io write takes effect in each line that it writes at one point between its AW
 its B response. An io read returns for each line the value that the line held at one point
 between its AR handshake and the R beat that carries the last of its bytes in that line. A WRAP
 burst that starts inside a line and covers more than one line comes back to that line in its
-last beats, and its two parts in that line are separate requests, each with a point of its own.
-Between an io access and a core access to one line, the order is free within these bounds.
+last beats. Both parts in that line are one request with one point, so a write that covers the
+line in its two parts is a write of the whole line. Between an io access and a core access to
+one line, the order is free within these bounds.
 
 APB
 ---
