@@ -52,6 +52,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit and credit units, and a bring-up test of the io slave with idle cores |
 | `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt`, ending in `N passed, N failed` |
+| `make test VARIANT=io` | top-level tests of `dv/tests/cases/tests_io.txt` on CfgSmallIo and CfgFullIo, io tests and a few cpu tests |
 | `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
 | `make coverage` | unit and top-level tests with Verilator line, branch and cover-point coverage, merged and reported per RTL file (outside CI) |
@@ -76,7 +77,7 @@ planted-fault runs and the top-level tests.
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
 | APB register file, counters, error status and interrupt | built except the maintenance registers |
 | cache maintenance operations | not built |
-| io build with the 128-bit I/O-coherent AXI4 slave | built, bring-up test in `make unit` |
+| io build with the 128-bit I/O-coherent AXI4 slave | built, top-level tests (`make test VARIANT=io`) and a bring-up test in `make unit` |
 
 ## Measured results
 
