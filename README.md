@@ -73,8 +73,8 @@ planted-fault runs and the top-level tests.
 | data RAM with SECDED per 64 bits, scrub of corrected lines, poison per word | built, unit and top-level tests |
 | AXI4 master with write-back buffers, pending-write and failed-write tables | built, unit and top-level tests |
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
-| APB register file, counters, error status and interrupt | built except the maintenance registers |
-| cache maintenance operations | not built |
+| APB register file, counters, error status and interrupt | built, top-level tests |
+| cache maintenance operations CLEAN, INV and CLEAN_INV by address, set and way, or all, one step in eight pipe slots per bank | built, top-level tests |
 | io build with the 128-bit I/O-coherent AXI4 slave | not built |
 
 ## Measured results
@@ -104,7 +104,8 @@ at both corners (`make pnr SYN_TOP=svl2_csr`). The whole block has not been laid
 
 | item | reason |
 |---|---|
-| cache maintenance operations | not built; CMO_CTRL, CMO_ADDR_LO, CMO_ADDR_HI and CMO_STATUS answer PSLVERR, so reset_regs_small and reset_regs_full fail and are listed as known |
+| maintenance write-back errors | a write-back answered SLVERR or DECERR while a maintenance operation is BUSY sets its ERROR even when the write-back came from core traffic, because write-back buffers are not tagged by their cause |
+| maintenance end wait | BUSY also waits for write-backs of core traffic that were pending when the last step ended; the wait is bounded by those entries |
 | io build | the io slave bridge is not built; its ports hold ready low and `make test VARIANT=io` fails because no io test exists |
 | isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream |
 | fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
