@@ -233,11 +233,13 @@ class svl2_tb_cmo;
     if (op == CMO_INV) drop_dirty(rec);
   endfunction
 
+  // under traffic the line in a set and way is not known, so a SET_WAY command checks no line
   function void finish_racing(svl2_tb_line rec);
     if (op == CMO_INV) begin
       discard[rec.line] = 1;
       return;
     end
+    if (by_set) return;
     if (!stored.exists(rec.line) && !memory_current(rec)) begin
       model.fail($sformatf(
                  "%s under traffic: memory does not hold line 0x%09h, which was not written during the operation",

@@ -117,10 +117,6 @@ task automatic cmo_wait(input int limit, input bit expect_error, input int min_c
   end
   if (abort) return;
   took = cycle - start;
-
-  // an ALL command can keep the links quiet for longer than the watchdog allows, and the
-  // watchdog would then fire at the next request
-  if (all_idle()) last_activity = cycle;
   if (status != (CmoDone | error_bit)) begin
     message = pick(expect_error, "DONE and ERROR", "DONE alone");
     model.fail($sformatf("CMO_STATUS reads %08h when BUSY falls, expected %s", status, message));

@@ -356,7 +356,7 @@ module svl2_tb_top;
         // progress watchdog
         if (core_req_valid != '0 || core_rsp_valid != '0 || core_snp_valid != '0 ||
             core_snprsp_valid != '0 || core_ack_valid != '0 || m_axi_arvalid || m_axi_rvalid ||
-            m_axi_awvalid || m_axi_wvalid || m_axi_bvalid) begin
+            m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || all_idle()) begin
           last_activity = cycle;
         end
         if (!abort && cycle - last_activity > quiet_limit && !all_idle()) begin
