@@ -353,9 +353,8 @@ module svl2_tb_top;
         m_axi_bid <= mem.out_bid;
         m_axi_bresp <= mem.out_bresp;
 
-        // progress watchdog; an idle stretch counts as progress, so that work started after a
-        // long maintenance command without core traffic is timed from its own start
-        if (all_idle() || core_req_valid != '0 || core_rsp_valid != '0 || core_snp_valid != '0 ||
+        // progress watchdog
+        if (core_req_valid != '0 || core_rsp_valid != '0 || core_snp_valid != '0 ||
             core_snprsp_valid != '0 || core_ack_valid != '0 || m_axi_arvalid || m_axi_rvalid ||
             m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || all_idle()) begin
           last_activity = cycle;
