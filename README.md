@@ -86,6 +86,8 @@ planted-fault runs and the top-level tests.
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 26 cycles (13 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
+| maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.0 cycles, 65,538 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
+| core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.042 per cycle | `make test`, cmo_rate_full |
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.45% | `make test`, fairness_weighted_full |
 | the same with 24 misses in flight per core | within 5% of share | 6.1% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
