@@ -552,9 +552,9 @@ holder's MSHR as a replayed request does.
 The MSHR unit reuses its victim machinery for all three. The step's line is the entry's victim
 record, and the entry locks it through the victim lock alone, so waiters on it are victim
 waiters and replay when it releases. The request lock is not used, and the way stays pinned
-until the entry is free. CLEAN and INV without snoops start in the hold phase. CLEAN with a
-snoop runs the snoop completion first, and its ``OP_VREAD`` and victim release wait for the
-hold phase, so that the buffer gets the data written by ``OP_SNPDONE``. The snoop unit drops
+until the entry is free. The entry starts in the hold phase, except for a CLEAN that snoops an
+owner. That one runs the snoop completion first, and its ``OP_VREAD`` and victim release wait
+for the hold phase, so that the buffer gets the data written by ``OP_SNPDONE``. The snoop unit drops
 victim snoop data when the entry holds no buffer (``victim_keep``). It sends the victim snoops
 of INV and CLEAN_INV with ``id.victim`` low, because no miss evicts the line, and routes their
 responses to the victim set by the entry (``victim_cmo``). A maintenance write-back is
