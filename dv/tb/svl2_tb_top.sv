@@ -378,11 +378,10 @@ module svl2_tb_top;
         m_axi_bresp <= mem.out_bresp;
         io_tick();
 
-        // progress watchdog; an idle stretch counts as progress, so that work started after a
-        // long maintenance command without core traffic is timed from its own start
-        if (all_idle() || core_req_valid != '0 || core_rsp_valid != '0 || core_snp_valid != '0 ||
+        // progress watchdog
+        if (core_req_valid != '0 || core_rsp_valid != '0 || core_snp_valid != '0 ||
             core_snprsp_valid != '0 || core_ack_valid != '0 || m_axi_arvalid || m_axi_rvalid ||
-            m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || io_active()) begin
+            m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || io_active() || all_idle()) begin
           last_activity = cycle;
         end
         if (!abort && cycle - last_activity > quiet_limit && !all_idle()) begin
