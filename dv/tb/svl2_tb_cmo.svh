@@ -96,7 +96,7 @@ class svl2_tb_cmo;
   endfunction
 
   // hooks called by the reference model
-  // a snoop that no core request needs; INV and CLEAN_INV may also evict with victim snoops
+  // a snoop that no core request needs
   function bit explains_snoop(int core, svl2_snp_t snp);
     bit expected;
     if (!targeted(snp.line)) return 0;
@@ -105,14 +105,12 @@ class svl2_tb_cmo;
     return expected;
   endfunction
 
-  // a victim snoop of a line that a quiet CLEAN targets can only come from the step
+  // maintenance snoops have id.victim low, so without core traffic no victim snoop reaches a
+  // targeted line
   function void on_victim_snoop(int core, svl2_snp_t snp);
-    if (!targeted(snp.line)) return;
-    if (op == CMO_CLEAN && !racing) begin
-      model.fail($sformatf("CLEAN of line 0x%09h invalidates core %0d", snp.line, core));
-    end else if (op != CMO_CLEAN) begin
-      count_snoop(core, snp.line);
-    end
+    if (!targeted(snp.line) || racing) return;
+    model.fail($sformatf(
+               "%s of line 0x%09h sends core %0d a victim snoop", op.name(), snp.line, core));
   endfunction
 
   function void count_snoop(int core, line_addr_t line);
