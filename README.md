@@ -86,7 +86,7 @@ planted-fault runs and the top-level tests.
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 25 cycles (13 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
-| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.45% | `make test`, fairness_weighted_full |
+| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.14% | `make test`, fairness_weighted_full |
 | the same with 24 misses in flight per core | within 5% of share | 6.1% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
