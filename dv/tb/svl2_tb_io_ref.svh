@@ -143,25 +143,57 @@ class svl2_tb_io_ref;
   // W carries no poison, so a memory write is compared on the words that the model holds good
   function void resolve(line_addr_t line, line_data_t data, line_poison_t poison, bit grant);
     svl2_tb_line rec;
-    line_data_t want_data;
-    line_poison_t want_poison;
+    line_data_t want_data[$];
+    line_poison_t want_poison[$];
     if (!write_pending(line)) return;
     rec = model.get(line);
     if (grant) foreach (writes[line][i]) writes[line][i].grants_seen = 1;
-    if (rec.unknown || line_matches(data, poison, rec.data, rec.poison, grant)) return;
-    want_data = rec.data;
-    want_poison = rec.poison;
+    if (rec.unknown) return;
+    want_data.push_back(rec.data);
+    want_poison.push_back(rec.poison);
     foreach (writes[line][i]) begin
-      apply(writes[line][i], want_data, want_poison);
-      if (line_matches(data, poison, want_data, want_poison, grant)) begin
-        commit(line, i + 1, grant ? "a grant" : "a memory write");
+      line_data_t next_data = want_data[i];
+      line_poison_t next_poison = want_poison[i];
+      apply(writes[line][i], next_data, next_poison);
+      want_data.push_back(next_data);
+      want_poison.push_back(next_poison);
+    end
+
+    // the most writes first, so that a line poisoned before the writes cannot hide them
+    for (int n = writes[line].size(); n > 0; n--) begin
+      if (line_matches(data, poison, want_data[n], want_poison[n], grant) &&
+          shows_writes(want_data[n], want_poison[n], rec, grant)) begin
+        commit(line, n, grant ? "a grant" : "a memory write");
         return;
       end
     end
+    if (line_matches(data, poison, rec.data, rec.poison, grant)) begin
+      model.trace(line, $sformatf("%s shows none of %0d pending io writes",
+                                  grant ? "grant" : "memory write", writes[line].size()));
+      for (int w = 0; w < WordsPerLine; w++) begin
+        model.trace(line, $sformatf("word %0d seen %016h, golden %016h, with io writes %016h", w,
+                                    data[w*64+:64], rec.data[w*64+:64],
+                                    want_data[want_data.size()-1][w*64+:64]));
+      end
+      return;
+    end
     for (int w = 0; w < WordsPerLine; w++) begin
       model.trace(line, $sformatf("word %0d seen %016h, golden %016h, with io writes %016h", w,
-                                  data[w*64+:64], rec.data[w*64+:64], want_data[w*64+:64]));
+                                  data[w*64+:64], rec.data[w*64+:64],
+                                  want_data[want_data.size()-1][w*64+:64]));
     end
+  endfunction
+
+  // whether a line with the writes applied can be told apart from the line without them
+  function bit shows_writes(line_data_t want_data, line_poison_t want_poison, svl2_tb_line rec,
+                            bit poison_known);
+    if (poison_known && want_poison !== rec.poison) return 1;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      if (!want_poison[w] && (rec.poison[w] || want_data[w*64+:64] !== rec.data[w*64+:64])) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // reads
