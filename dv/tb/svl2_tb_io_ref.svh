@@ -148,7 +148,13 @@ class svl2_tb_io_ref;
     if (!write_pending(line)) return;
     rec = model.get(line);
     if (grant) foreach (writes[line][i]) writes[line][i].grants_seen = 1;
-    if (rec.unknown) return;
+
+    // a line whose failed write-back was not recorded is adopted from the grant, so pending
+    // writes whose bytes the grant already shows have landed and are dropped unapplied
+    if (rec.unknown) begin
+      if (grant) absorb(line, data, poison);
+      return;
+    end
     want_data.push_back(rec.data);
     want_poison.push_back(rec.poison);
     foreach (writes[line][i]) begin
@@ -182,6 +188,18 @@ class svl2_tb_io_ref;
                                   data[w*64+:64], rec.data[w*64+:64],
                                   want_data[want_data.size()-1][w*64+:64]));
     end
+  endfunction
+
+  function void absorb(line_addr_t line, line_data_t data, line_poison_t poison);
+    while (write_pending(line)) begin
+      svl2_tb_io_write w = writes[line][0];
+      for (int b = 0; b < LineBytes; b++) begin
+        if (w.mask[b] && !poison[b/8] && data[b*8+:8] !== w.data[b*8+:8]) return;
+      end
+      void'(writes[line].pop_front());
+      model.trace(line, $sformatf("io write %0d taken in with the adopted line", w.burst));
+    end
+    writes.delete(line);
   endfunction
 
   // whether a line with the writes applied can be told apart from the line without them
