@@ -1,7 +1,6 @@
 VARIANT ?= cpu
 BUILD ?= build
 JOBS ?= 2
-SEEDS ?=
 MUTANT_JOBS ?= 4
 
 RTL_LIST_cpu := rtl/svl2_cpu.f
@@ -23,7 +22,9 @@ all: lint elab test
 help:
 	@echo "make lint | elab | test [VARIANT=cpu|io] | unit | ci | model | coverage | synth | pnr | mutants"
 
-ci: lint elab unit mutants test
+ci: lint elab unit mutants
+	$(MAKE) --no-print-directory test VARIANT=cpu
+	$(MAKE) --no-print-directory test VARIANT=io
 
 lint: lint-verilator lint-slang
 
@@ -48,7 +49,7 @@ elab-%:
 	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/svl2_$*.f
 
 test:
-	$(PYTHON) dv/run_tests.py --variant $(VARIANT) --build $(BUILD)/dv --jobs $(JOBS) $(if $(SEEDS),--seeds $(SEEDS))
+	$(PYTHON) dv/run_tests.py --variant $(VARIANT) --build $(BUILD)/dv --jobs $(JOBS)
 
 unit:
 	@true

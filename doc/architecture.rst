@@ -125,7 +125,7 @@ the two banks' heads round-robin, a whole message at a time, and sends one or tw
 core's RSP or SNP credits. RSP leaves through one output register per core. The port sets the RSP
 ``bank`` field from the bank it took the message from. Snoop responses are buffered whole,
 ``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores.
-A dirty victim snoop response waits in its slot while the data unit writes a victim line into a
+A dirty snoop response waits in its slot while the data unit writes a victim line into a
 write-back buffer of its bank, because the write-back buffer RAM has one write port. ACKs are
 buffered, ``ack_slots`` per core, and routed by the bank bit of the grant ID. A bank accepts a
 snoop response and an ACK in every cycle.
@@ -517,7 +517,7 @@ Its write side holds ``wbufs`` write-back buffers per bank. A buffer is granted 
 asks for one if a pending-write entry is free, and the line enters the pending-write table in the
 next cycle. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data winning.
 The lines are kept in a 1R1W RAM per bank with one row per buffer, which takes one line per cycle.
-The bank never writes both kinds in one cycle, because the port holds a dirty victim snoop response
+The bank never writes both kinds in one cycle, because the port holds every dirty snoop response
 while the data unit announces a victim line for the next cycle. Each W beat reads its buffer's row,
 and a beat held by WREADY reads it again, because a macro's read data is only valid in the cycle
 after the read. When the MSHR reports it done, a buffer with dirty data joins the send queue, and

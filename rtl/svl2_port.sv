@@ -253,9 +253,10 @@ module svl2_port #(
     );
   end
 
-  // snoop responses and acks to the bank they name, one per bank per cycle. A dirty victim
-  // snoop response waits while its bank writes victim data into the write-back buffer RAM next
-  // cycle, because that RAM has one write port.
+  // snoop responses and acks to the bank they name, one per bank per cycle. A dirty snoop
+  // response waits while its bank writes victim data into the write-back buffer RAM next cycle,
+  // because that RAM has one write port. Maintenance snoops carry the victim bit low but also
+  // write a buffer, so the hold covers every dirty response.
   logic [Banks-1:0][Cores-1:0] snprsp_req;
   logic [Banks-1:0][Cores-1:0] snprsp_grant;
   logic [Banks-1:0] snprsp_grant_valid;
@@ -274,7 +275,7 @@ module svl2_port #(
       for (int unsigned c = 0; c < Cores; c++) begin
         snprsp_req[b][c] = snprsp_head_valid[c] &&
             (bank_index(snprsp_head[c].id.bank) == BankIdxBits'(b)) &&
-            !(snprsp_head[c].dirty && snprsp_head[c].id.victim && bank_victim_next_i[b]);
+            !(snprsp_head[c].dirty && bank_victim_next_i[b]);
         ack_req[b][c] = ack_head_valid[c] &&
             (bank_index(ack_head[c].grant.bank) == BankIdxBits'(b));
         snprsp_pop[c] |= snprsp_grant[b][c];
