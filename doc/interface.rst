@@ -1178,14 +1178,14 @@ following.
 
 The progress bound is stated at the formal configuration (``CfgFormal``), with an environment
 that answers within two limits. The memory returns the last R beat of every read within M = 2
-cycles of the read request and grants a waiting write-back buffer within M cycles. Each L1 takes every RSP and SNP message within K = 1 cycle of its offer, answers every
+cycles of the read request and the B response of every write within M cycles of its last W
+beat. Each L1 takes every RSP and SNP message within K = 1 cycle of its offer, answers every
 snoop within K cycles of taking it and returns the ACK of every grant within K cycles. Tokens and
 MSHR ceilings are assumed not to refuse. Under these assumptions a read-class request taken into
 a bank has its grant or RETRY within N = 40 cycles, every RETRY has its CREDIT within N cycles,
 and a WriteBack or Evict taken into a bank has its COMP within N cycles. A write parked behind a
 snoop (section Requests that meet) counts again from the cycle in which the bank takes it again.
-A miss whose allowed ways are all pinned is not covered, because it waits for a pinning MSHR and
-a chain of takeovers of that MSHR can delay it without a bound.
+A miss whose allowed ways are all pinned waits as section Way masks and victims states.
 
 Partitions
 ----------
@@ -1571,14 +1571,16 @@ completed as normal accesses with OKAY.
        bytes by strobe and writes the merged line into the L2. It keeps the line locked from the
        recall until the merged data is in the L2, so no core can take the line in between.
 
-Read data and write responses are returned in order per ID, and responses with different IDs
-may come in any order. Writes with the same ID take effect in AW order. R beats of different
-bursts are not interleaved. A read beat returns SLVERR when a byte that it transfers lies in a
-poisoned word, and OKAY otherwise. The bytes of a poisoned word carry no meaning, and the other
-bytes of the beat carry their values. A B response is sent when every line of the burst is in
-the L2, and it is OKAY. A write into a poisoned word leaves it poisoned unless the burst writes
-all eight of its bytes. A beat size above 16 bytes is taken as 16 bytes, a FIXED burst is taken
-as INCR, and a beat whose strobes are all low writes nothing.
+Read data and write responses are returned in order per ID, and responses with different IDs may
+come in any order. Two writes with the same ID to one line take effect in AW order, as the AXI
+ordering model requires for normal memory. Writes with the same ID to different lines may take
+effect in any order, so a master that needs them ordered waits for the first B. R beats of
+different bursts are not interleaved. A read beat returns SLVERR when a byte that it transfers lies
+in a poisoned word, and OKAY otherwise. The bytes of a poisoned word carry no meaning, and the
+other bytes of the beat carry their values. A B response is sent when every line of the burst is in
+the L2, and it is OKAY. A write into a poisoned word leaves it poisoned unless the burst writes all
+eight of its bytes. A beat size above 16 bytes is taken as 16 bytes, a FIXED burst is taken as
+INCR, and a beat whose strobes are all low writes nothing.
 
 An io write takes effect in each line that it writes at one point between its AW handshake and
 its B response. An io read returns for each line the value that the line held at one point
