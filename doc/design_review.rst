@@ -8,8 +8,10 @@ mid-operation, and they recomputed its budgets. Each row below is a case that fa
 as it stood, with its severity, the fix now in the architecture or the reason for none, and the
 test or run that covers it. Rows R1 to R15 come from the first review. Rows S1 to S6 come from a
 second review of the plan with those fixes in, and their fixes are part of the Saverne-L2
-Interface Specification and the Saverne-L2 Architecture Reference. Rows T1 and on come from
-reviews of later changes to the microarchitecture. Tests are named as in
+Interface Specification and the Saverne-L2 Architecture Reference. Rows T1 to T3 come from
+reviews of later changes to the microarchitecture, and rows U1 to U9 from a review of the plan
+with the maintenance operations, the io slave, the port bound and the write-back buffer RAM in.
+A row whose fix is "none yet" is also a known issue in the README. Tests are named as in
 ``dv/tests/cases/tests.txt``, io tests as in ``dv/tests/cases/tests_io.txt``, and other runs by
 their make target.
 
@@ -231,3 +233,37 @@ their make target.
        an operation, so an offered port operation loses S1 at most four times in a row.
      - ``make unit-tagpipe``, ``isolation_full`` and the assertion ``port_loss_bound_a`` in
        every test
+   * - U1
+     - A CLEAN_INV's SnpInv (victim bit low) brings core 1's dirty line into the step's
+       write-back buffer in the same cycle in which the data unit writes another MSHR's dirty
+       victim into a different buffer. The buffer RAM has one write port, and the port held
+       back only dirty responses with the victim bit set, so one of the two lines was lost.
+     - Data corruption
+     - The port holds every dirty snoop response while the data unit announces a victim line for
+       the next cycle. The assertion ``one_buffer_write_a`` checks the RAM's single write.
+     - ``cmo_race_small_1`` to ``cmo_race_small_4``, ``cmo_race_full`` and the assertion in
+       every test
+   * - U3
+     - Cores 0 and 1 take turns with ReadUnique on line L, and each replayed waiter takes the
+       MSHR over, so L stays locked. An io write of L is answered RETRY on the lock, and its
+       credited resend is answered RETRY again, so its B never comes.
+     - Progress
+     - None yet. The wait pool keeps no line data, so an io write cannot wait on a lock. The
+       proposed fix closes the lock as a pinned miss does and replays or credits the io write
+       first when it releases.
+     - None yet
+   * - U4
+     - Two io writes with one AWID go to lines A and B. B needs no snoop and is written at S4,
+       A waits for a SnpInv to core 1, so a core can see the new B before the new A.
+     - Ordering
+     - The io slave keeps the AXI ordering model for normal memory: same-ID writes to one line
+       take effect in AW order, and B responses come in order per ID. The Interface
+       Specification no longer promised order between same-ID writes to different lines.
+     - ``io_order_small`` and ``io_order_full`` (B order per ID and one request per line)
+   * - U8
+     - The grant bound of N = 40 cycles depends on a write-back's B response, because a read of
+       a line whose write-back is pending waits for that B, and the assumptions did not limit B.
+     - Documentation
+     - The assumptions of the progress bound now include a B response within M cycles of the
+       last W beat.
+     - ``make formal`` (``bank_bound_prove``, undecided so far)
