@@ -15,16 +15,39 @@ PYTHON ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit model coverage synth pnr mutants formal clean help
+.PHONY: all ci test-all lint lint-verilator lint-slang elab test unit model coverage synth pnr mutants formal clean help
 
 all: lint elab test
 
 help:
 	@echo "make lint | elab | test [VARIANT=cpu|io] | unit | ci | model | coverage | synth | pnr | mutants"
 
-ci: lint elab unit mutants
-	$(MAKE) --no-print-directory test VARIANT=cpu
-	$(MAKE) --no-print-directory test VARIANT=io
+ci:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory lint && \
+	$(MAKE) --no-print-directory -j2 elab && \
+	$(MAKE) --no-print-directory -j4 unit JOBS=2 && \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=4 || exit 1; \
+	echo "ci before the top-level tests: $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory test-all JOBS=4
+
+# both builds' lists run side by side, each into its own log, then one closing line for both
+test-all:
+	@mkdir -p $(BUILD)
+	@status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory test VARIANT=io > $(BUILD)/test_io.log 2>&1 & io_pid=$$!; \
+	$(MAKE) --no-print-directory test VARIANT=cpu > $(BUILD)/test_cpu.log 2>&1 || status=1; \
+	wait $$io_pid || status=1; \
+	passed=0; failed=0; \
+	for v in cpu io; do \
+	  echo "top-level tests, $$v build"; cat $(BUILD)/test_$$v.log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test_$$v.log | tail -1); \
+	  if [ -z "$$line" ]; then echo "no result line from the $$v tests"; status=1; continue; fi; \
+	  passed=$$((passed + $$(echo "$$line" | cut -d' ' -f1))); \
+	  failed=$$((failed + $$(echo "$$line" | cut -d' ' -f3))); \
+	done; \
+	echo "top-level tests: $$(( $$(date +%s) - start )) s"; \
+	echo "$$passed passed, $$failed failed"; exit $$status
 
 lint: lint-verilator lint-slang
 

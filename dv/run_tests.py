@@ -121,12 +121,16 @@ def main():
         print(f"no test of {test_list} matches {args.filter!r}")
         print("0 passed, 1 failed")
         return 1
+    # the configurations build side by side, because much of a build runs on one core
+    configs = sorted({t["config"] for t in tests})
     binaries = {}
-    for config in sorted({t["config"] for t in tests}):
-        binary, log = build(args.variant, config, build_dir, rtl_list, args.jobs, args.coverage)
-        if binary is None:
-            print(f"build of {config} failed, see {log}")
-        binaries[config] = binary
+    with ThreadPoolExecutor(max_workers=len(configs)) as pool:
+        builds = pool.map(lambda config: (config, *build(args.variant, config, build_dir, rtl_list,
+                                                          args.jobs, args.coverage)), configs)
+        for config, binary, log in builds:
+            if binary is None:
+                print(f"build of {config} failed, see {log}")
+            binaries[config] = binary
 
     def job(test):
         binary = binaries[test["config"]]
