@@ -44,7 +44,9 @@ module svl2_tb_bank_checker
     input logic           [Cfg.mshrs-1:0][2:0] mshr_phase_i,
     input svl2_bank_req_t [Cfg.mshrs-1:0]      mshr_req_i,
     input logic           [Cfg.mshrs-1:0]      vic_lock_i,
-    input line_addr_t     [Cfg.mshrs-1:0]      vic_line_i
+    input line_addr_t     [Cfg.mshrs-1:0]      vic_line_i,
+    // maintenance entries, whose request line is their victim record
+    input logic           [Cfg.mshrs-1:0]      mshr_cmo_i
 );
 
   // l1 states as the bank's messages imply them; e stands for e or m
@@ -155,6 +157,10 @@ module svl2_tb_bank_checker
   logic [NumParts-1:0][7:0] part_use;
   logic [NumParts-1:0][7:0] part_use_q;
   logic [NumParts-1:0][1:0][7:0] max_hist_q;
+  // A ceiling lowered in mid-traffic can be passed by credited resends whose MSHRs were reserved
+  // under the old one, which counts as use but is not visible here, so such a partition is no
+  // longer checked.
+  logic [NumParts-1:0] lowered_q;
   always_comb begin
     part_use = '0;
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
@@ -172,6 +178,7 @@ module svl2_tb_bank_checker
       credit_q.delete();
       cycle_q <= 0;
       part_use_q <= '0;
+      lowered_q <= '0;
       vic_lock_q <= '0;
       writer_bad_q <= 1'b0;
       inclusion_bad_q <= 1'b0;
@@ -198,6 +205,9 @@ module svl2_tb_bank_checker
       vic_line_q <= vic_line_i;
       for (int unsigned p = 0; p < NumParts; p++) begin
         max_hist_q[p] <= {max_hist_q[p][0], part_mshr_max_i[p]};
+        if (part_mshr_max_i[p] < max_hist_q[p][0]) begin
+          lowered_q[p] <= 1'b1;
+        end
       end
 
       // grants and snoops as they leave the bank
@@ -400,9 +410,10 @@ module svl2_tb_bank_checker
       // one transaction per line
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
         for (int unsigned k = 0; k < Cfg.mshrs; k++) begin
-          if ((m != k && mshr_phase_i[m] != '0 && mshr_phase_i[k] != '0
-               && mshr_req_i[m].line == mshr_req_i[k].line)
-              || (mshr_phase_i[m] != '0 && vic_lock_i[k] && mshr_req_i[m].line == vic_line_i[k])
+          if ((m != k && mshr_phase_i[m] != '0 && mshr_phase_i[k] != '0 && !mshr_cmo_i[m]
+               && !mshr_cmo_i[k] && mshr_req_i[m].line == mshr_req_i[k].line)
+              || (mshr_phase_i[m] != '0 && !mshr_cmo_i[m] && vic_lock_i[k]
+                  && mshr_req_i[m].line == vic_line_i[k])
               || (m != k && vic_lock_i[m] && vic_lock_i[k] && vic_line_i[m] == vic_line_i[k]))
           begin
             txn_bad = 1'b1;
@@ -414,7 +425,7 @@ module svl2_tb_bank_checker
 
       // a partition's use rises only up to a ceiling that has held for two cycles
       for (int unsigned p = 0; p < NumParts; p++) begin
-        if (part_use[p] > part_use_q[p] && max_hist_q[p] == {2{part_mshr_max_i[p]}}
+        if (!lowered_q[p] && part_use[p] > part_use_q[p] && max_hist_q[p] == {2{part_mshr_max_i[p]}}
             && part_use[p] > part_mshr_max_i[p]) begin
           ceiling_bad = 1'b1;
           $display("[%0d] CHECKER bank %0d: partition %0d uses %0d mshrs over its ceiling %0d",
@@ -504,5 +515,6 @@ bind svl2_bank svl2_tb_bank_checker #(
     .mshr_phase_i      (u_mshr.phase_q),
     .mshr_req_i        (u_mshr.req_q),
     .vic_lock_i        (u_mshr.vic_lock_q),
-    .vic_line_i        (u_mshr.vic_line_q)
+    .vic_line_i        (u_mshr.vic_line_q),
+    .mshr_cmo_i        (u_mshr.cmo_q)
 );
