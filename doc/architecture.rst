@@ -102,7 +102,9 @@ PORT_PART. Read-class requests go into a FIFO per bank of ``rd_req_slots`` entri
 requests are collected whole, with the WriteBack's two beats, in ``wr_req_slots`` line slots per
 core and queued per bank. Only the head write of a core in each bank is in flight. A bank that
 parks it (``WR_PARK``) leaves it at the head, and the link offers it again after the bank's
-next ``snprsp_seen`` pulse for that core. The link keeps the count of RSP and
+next ``snprsp_seen`` pulse for that core. The link also records any such pulse from the cycle
+the write enters S1 until its outcome, and offers a write parked after one at once, because S3
+may have read the pending-snoop mask in the cycle that the response cleared it. The link keeps the count of RSP and
 SNP credits that the L1 has given, in 4-bit counters.
 
 Each bank has its own input arbiter over the heads of the cores' queues. A head is eligible

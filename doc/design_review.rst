@@ -231,3 +231,14 @@ their make target.
        an operation, so an offered port operation loses S1 at most four times in a row.
      - ``make unit-tagpipe``, ``isolation_full`` and the assertion ``port_loss_bound_a`` in
        every test
+   * - U5
+     - Core 0 holds L in M in bank 0, and core 1's ReadShared L snoops core 0. Core 0 sends a
+       WriteBack of L and answers the snoop from its write-back buffer, and the bank takes the
+       answer in the cycle the WriteBack is in S3, so S3 still sees the snoop pending and S4
+       parks the write. If the link waited for a later ``snprsp_seen`` pulse, none would come,
+       and core 0's writes to the bank would wait forever.
+     - Deadlock, as claimed
+     - Not a fault. The link records every ``snprsp_seen`` pulse of its core from the cycle the
+       write enters S1 until its outcome, and offers a write parked after one again at once.
+       The Saverne-L2 Architecture Reference, section Port unit, now says so.
+     - ``wb_park_race_small``

@@ -97,3 +97,18 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_stage_bank
     end
   end
 end
+
+// cycles in which bank 0 takes a snoop response of core 0 while core 0's WriteBack is in S3;
+// diagnostic only, to show that the park race is reached
+longint park_window_hits = 0;
+
+always @(posedge clk) begin
+  if (rst_n && models_ready && dut.bank_snprsp_seen[0][0] &&
+      dut.g_bank[0].u_bank.u_tagpipe.s3_valid_q &&
+      dut.g_bank[0].u_bank.u_tagpipe.s3_op_q.kind == OP_WRITE &&
+      dut.g_bank[0].u_bank.u_tagpipe.s3_op_q.is_core &&
+      dut.g_bank[0].u_bank.u_tagpipe.s3_op_q.core == '0 &&
+      dut.g_bank[0].u_bank.u_tagpipe.s3_op_q.req.op == REQ_WRITE_BACK) begin
+    park_window_hits++;
+  end
+end

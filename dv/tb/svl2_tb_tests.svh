@@ -685,6 +685,56 @@ task automatic test_wb_progress();
   report_case("parked_writeback_under_contention", hits, iterations);
 endtask
 
+// the owner's SnpShared answer is taken in the cycle its WriteBack of the line is in S3, so
+// the WriteBack reads the pending snoop and parks on a response that has already been taken
+task automatic test_wb_park_race();
+  int first = arg_int("delay_min", 0);
+  int last = arg_int("delay_max", 24);
+  int bound = arg_int("wb_bound", 1000);
+  int parked = 0;
+  longint window_before;
+  window_before = park_window_hits;
+  for (int d = first; d <= last && !abort; d++) begin
+    line_addr_t x = line_at(0, 3, 1700 + d);
+    line_addr_t y = line_at(0, 5, 1700 + d);
+    logic [63:0] value = random_word();
+    logic [63:0] later = random_word();
+    longint parked_before;
+    int t;
+    int t1;
+    int t2;
+    t = l1[0].store(x, 2, value);
+    wait_op(0, t);
+    l1[0].snp_hold = 1;
+    t1 = l1[1].load(x, 2);
+    for (int w = 0; w < 500 && l1[0].snp_buf.size() == 0; w++) @(posedge clk);
+    if (l1[0].snp_buf.size() == 0) model.fail("wb_park_race: no snoop reached core 0");
+    if (!l1[0].drop(x, 3)) model.fail($sformatf("wb_park_race: no WriteBack of line 0x%09h", x));
+    parked_before = park_window_hits;
+    wait_cycles(d);
+    l1[0].snp_hold = 0;
+    // a later write of core 0 to the same bank queues behind the WriteBack
+    t2 = l1[0].store(y, 0, later);
+    wait_line_free(0, x, bound);
+    wait_op(1, t1, bound);
+    expect_load(1, t1, value, 0, "wb_park_race: reader of the written-back line");
+    wait_op(0, t2, bound);
+    if (park_window_hits > parked_before) parked++;
+    void'(l1[0].drop(y, 3));
+    void'(l1[1].drop(x, 2));
+    wait_quiet(5000);
+    wait_line_free(0, y, bound);
+    // both lines were written back; a load from a third core reads them from the l2
+    t = l1[2].load(x, 2);
+    wait_op(2, t, bound);
+    expect_load(2, t, value, 0, "wb_park_race: written-back line");
+    t = l1[2].load(y, 0);
+    wait_op(2, t, bound);
+    expect_load(2, t, later, 0, "wb_park_race: later write of the owner");
+  end
+  report_case("snoop_response_taken_while_writeback_in_s3", parked, last - first + 1);
+endtask
+
 // a miss whose only allowed way is pinned by line X, while cores 1 to 3 keep taking X over with
 // stores; the miss must wait for X's current transaction and the waiters queued before it only
 task automatic test_pinned_chain();
@@ -2098,6 +2148,7 @@ task automatic run_test(string name);
     "wb_error": test_wb_error();
     "victim_reaccess": test_victim_reaccess();
     "wb_progress": test_wb_progress();
+    "wb_park_race": test_wb_park_race();
     "grant_entries": test_grant_entries();
     "pinned_chain": test_pinned_chain();
     "reset": test_reset();
