@@ -241,4 +241,4 @@ their make target.
      - Not a fault. The link records every ``snprsp_seen`` pulse of its core from the cycle the
        write enters S1 until its outcome, and offers a write parked after one again at once.
        The Saverne-L2 Architecture Reference, section Port unit, now says so.
-     - ``wb_park_race_small``
+     - ``wb_park_race_small``, which hangs if the link waits for a later pulse
