@@ -437,7 +437,9 @@ io bridge 4, maintenance sequencer 5). Its credit arbiter looks at one pending r
 chosen round-robin over partitions and then over requesters. When that partition passes
 admission with the reservations counted, has a token, and a wait entry and a response slot of
 the requester are free, it reserves an MSHR and a wait entry and queues a credit pass in a
-two-entry offer queue, and ``svl2_tokens`` takes the token. The credit pass (``OP_CREDIT``) goes
+two-entry offer queue, and ``svl2_tokens`` takes the token. A retry of requester 5 skips the
+token condition and takes no token (``rsv_token`` low), and S4 marks its credited step
+``no_token`` so that no token is given back. The credit pass (``OP_CREDIT``) goes
 through the tag pipe after MSHR passes and ahead of scrubs and core requests, holds no set and
 sends CREDIT in S4. A credited resend uses the reservation and is charged to the reserved
 partition. A credited request that waits in the wait pool gives its reserved wait entry to the

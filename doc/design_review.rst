@@ -231,3 +231,15 @@ their make target.
        an operation, so an offered port operation loses S1 at most four times in a row.
      - ``make unit-tagpipe``, ``isolation_full`` and the assertion ``port_loss_bound_a`` in
        every test
+   * - U9
+     - Partition 5 has TOKENS 0 and a balance below one token. A CLEAN_ALL charged to it has a
+       step refused for its MSHR ceiling and answered RETRY to the maintenance sequencer. The
+       credit arbiter credits only a partition that has a token, so the step never gets its
+       CREDIT, CMO_STATUS stays BUSY and ignores every new command until reset.
+     - Progress
+     - A maintenance step never reads memory, so the credit arbiter offers a credit to a
+       pending retry of the maintenance sequencer without the token condition and reserves no
+       token for it, and the credited step gives none back. Core and io retries still wait for
+       a token, since their resend may be a miss.
+     - ``cmo_token_small``, ``make unit-credit`` and the assertion ``credit_token_a`` in every
+       test

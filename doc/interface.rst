@@ -1223,9 +1223,15 @@ A read-class request refused for an MSHR, a quota, a token or a full wait pool i
 RETRY, which names the partition charged. The bank counts pending retries per partition and
 requester (cores, io bridge and maintenance sequencer). In every cycle a bank's credit arbiter
 picks, round-robin over partitions and then over the requesters of the chosen partition, a
-pending retry whose partition passes admission and for which a wait entry is free. It reserves
-an MSHR, a token and a wait entry for it and sends CREDIT to the requester. The resend that uses
-the CREDIT is charged to the reserved partition and is always admitted. A reservation that the
+pending retry whose partition passes admission and has a token and for which a wait entry is
+free. It reserves an MSHR, a token and a wait entry for it and sends CREDIT to the requester.
+A retry of the maintenance sequencer needs no token, because a maintenance step never reads
+memory, so its credit neither waits for a token nor reserves one. A maintenance operation
+charged to a partition with a zero TOKENS rate or a balance below one token therefore still
+ends. The retries of cores and of the io bridge wait for a token whatever the request, because
+the resend that uses the credit may be a miss, so with TOKENS 0 even a retried io write of a
+whole line waits until software raises TOKENS. The resend that uses the CREDIT is charged to
+the reserved partition and is always admitted. A reservation that the
 resend does not need, for example because it hits, is released. A credited request that meets a
 line under a transaction keeps its MSHR and token reservation while it waits in the wait pool,
 and it is replayed as a credited request, so it is never answered RETRY.

@@ -126,7 +126,8 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - RW
      - 256, 64
      - [8:0] TOKENS, memory lines per 256 cycles (0 to 256), [31:16] BURST, the bucket's
-       capacity in lines (at least 1).
+       capacity in lines (at least 1). With TOKENS 0 the partition's misses and the credits of
+       its core and io retries wait until TOKENS is raised; its maintenance steps do not.
    * - 0x180 + 4p
      - PART_OCC[p]
      - RO

@@ -197,6 +197,7 @@ module svl2_fv_bank (
       .adm_s4_o          (adm_s4),
       .adm_s3_o          (adm_s3),
       .rsv_valid_o       (rsv_valid),
+      .rsv_token_o       (),
       .rsv_part_o        (rsv_part),
       .retry_pending_o   (retry_pending),
       .token_ok_i        (token_ok_i),

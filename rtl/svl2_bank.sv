@@ -85,6 +85,7 @@ module svl2_bank
     output svl2_adm_event_t                      adm_s4_o,
     output svl2_adm_hint_t                       adm_s3_o,
     output logic                                 rsv_valid_o,
+    output logic                                 rsv_token_o,
     output part_id_t                             rsv_part_o,
     output logic            [Cfg.partitions-1:0] retry_pending_o,
     input  logic            [Cfg.partitions-1:0] token_ok_i,
@@ -174,6 +175,7 @@ module svl2_bank
   logic credit_ready;
   logic credit_requeue;
   logic rsv_valid;
+  logic rsv_token;
   part_id_t rsv_part;
   logic [Cfg.mshrs-1:0] mshr_release;
   logic [Cfg.mshrs-1:0] entry_free;
@@ -302,6 +304,7 @@ module svl2_bank
       .credit_src_o     (credit_src),
       .credit_ready_i   (credit_ready),
       .rsv_valid_o      (rsv_valid),
+      .rsv_token_o      (rsv_token),
       .rsv_part_o       (rsv_part),
       .rsv_mshr_count_o (rsv_mshr_count),
       .rsv_wait_count_o (rsv_wait_count),
@@ -342,6 +345,7 @@ module svl2_bank
   assign adm_s4_o = adm_s4;
   assign adm_s3_o = adm_s3;
   assign rsv_valid_o = rsv_valid;
+  assign rsv_token_o = rsv_token;
   assign rsv_part_o = rsv_part;
   assign retry_pending_o = retry_pending;
 

@@ -34,6 +34,7 @@ module svl2_credit #(
 
     // reservation made this cycle, and the reservations held
     output logic                                    rsv_valid_o,
+    output logic                                    rsv_token_o,
     output svl2_pkg::part_id_t                      rsv_part_o,
     output logic               [ MshrCountBits-1:0] rsv_mshr_count_o,
     output logic               [ WaitCountBits-1:0] rsv_wait_count_o,
@@ -76,13 +77,17 @@ module svl2_credit #(
   logic wait_hold_q;
   logic [Parts-1:0][AgeBits-1:0] age_q;
 
-  // requesters that can take a credit now
+  // requesters that can take a credit now; a maintenance step needs no token, so its credit
+  // does not wait for one
   logic [Parts-1:0][Requesters-1:0] req_elig;
 
   always_comb begin
     for (int unsigned p = 0; p < Parts; p++) begin
       for (int unsigned r = 0; r < Requesters; r++) begin
         req_elig[p][r] = (pend_q[p][r] != '0);
+        if (credit_needs_token(requester_t'(r))) begin
+          req_elig[p][r] = req_elig[p][r] && arb_token_ok_i[p];
+        end
         if (r < Cfg.cores) begin
           req_elig[p][r] = req_elig[p][r] && rsp_ok_i[r];
         end
@@ -123,7 +128,7 @@ module svl2_credit #(
 
   always_comb begin
     for (int unsigned p = 0; p < Parts; p++) begin
-      part_ready[p] = (req_elig[p] != '0) && arb_admit_i[p] && arb_token_ok_i[p] && mshr_room;
+      part_ready[p] = (req_elig[p] != '0) && arb_admit_i[p] && mshr_room;
       part_elig[p]  = part_ready[p] && wait_room && !offer_full;
     end
   end
@@ -175,6 +180,7 @@ module svl2_credit #(
   end
 
   assign rsv_valid_o = pick;
+  assign rsv_token_o = pick && credit_needs_token(pick_src);
   assign rsv_part_o  = part_id_t'(pick_part);
 
   // credit passes wait here for the tag pipe
@@ -286,7 +292,13 @@ module svl2_credit #(
       pick |-> pend_q[pick_part][pick_src] != '0);
   credit_admitted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick |-> arb_admit_i[pick_part] && arb_token_ok_i[pick_part] && mshr_room && wait_room);
+      pick |-> arb_admit_i[pick_part] && mshr_room && wait_room);
+  credit_token_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsv_token_o |-> arb_token_ok_i[pick_part]);
+  no_token_only_maintenance_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adm_s4_i.no_token |-> adm_s4_i.credited && !adm_s4_i.fill);
   for (genvar p = 0; p < Parts; p++) begin : gen_pend_a
     for (genvar r = 0; r < Requesters; r++) begin : gen_req_a
       pending_no_overflow_a :

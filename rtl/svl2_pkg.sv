@@ -195,6 +195,11 @@ package svl2_pkg;
 `endif
 
   // derived widths
+  // a maintenance step never reads memory, so its retry credit reserves no token
+  function automatic logic credit_needs_token(requester_t src);
+    return src != requester_t'(RequesterCmo);
+  endfunction
+
   function automatic int unsigned idx_bits(int unsigned n);
     return (n > 1) ? $clog2(n) : 1;
   endfunction
@@ -434,6 +439,7 @@ package svl2_pkg;
     logic wait_entry;
     logic fill;
     logic done;
+    logic no_token;
     logic [MaxMshrIdBits-1:0] mshr;
     part_id_t part;
   } svl2_adm_event_t;

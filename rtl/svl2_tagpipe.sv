@@ -1016,6 +1016,7 @@ module svl2_tagpipe #(
       adm_s4_o.wait_entry = s4_dec_q.wait_valid;
       adm_s4_o.fill = (s4_dec_q.alloc || s4_dec_q.takeover) && s4_dec_q.needs_fill;
       adm_s4_o.done = s4_dec_q.done;
+      adm_s4_o.no_token = s4_op_q.credited && !credit_needs_token(s4_op_q.req.src);
       adm_s4_o.mshr = MaxMshrIdBits'(s4_mshr);
       adm_s4_o.part = s4_op_q.req.part;
     end

@@ -14,6 +14,7 @@ module svl2_tokens #(
     input svl2_pkg::svl2_adm_event_t [Cfg.banks-1:0]                     adm_s4_i,
     input svl2_pkg::svl2_adm_hint_t  [Cfg.banks-1:0]                     adm_s3_i,
     input logic                      [Cfg.banks-1:0]                     rsv_valid_i,
+    input logic                      [Cfg.banks-1:0]                     rsv_token_i,
     input svl2_pkg::part_id_t        [Cfg.banks-1:0]                     rsv_part_i,
     input logic                      [Cfg.banks-1:0][Cfg.partitions-1:0] pending_i,
 
@@ -73,9 +74,9 @@ module svl2_tokens #(
         s4_here = pidx(adm_s4_i[b].part) == PartBits'(p);
         s4_take[b][p] = s4_here && adm_s4_i[b].fill && !adm_s4_i[b].credited;
         give_back[b][p] = s4_here && adm_s4_i[b].credited && !adm_s4_i[b].fill &&
-            !adm_s4_i[b].wait_entry;
+            !adm_s4_i[b].wait_entry && !adm_s4_i[b].no_token;
         s3_take[b][p] = adm_s3_i[b].fill && pidx(adm_s3_i[b].part) == PartBits'(p);
-        rsv_take[b][p] = rsv_valid_i[b] && pidx(rsv_part_i[b]) == PartBits'(p);
+        rsv_take[b][p] = rsv_valid_i[b] && rsv_token_i[b] && pidx(rsv_part_i[b]) == PartBits'(p);
         wb_charge[b][p] = wbuf_done_valid_i[b] && wbuf_done_dirty_i[b] &&
             pidx(wb_part_q[b][wbuf_done_idx_i[b]]) == PartBits'(p);
       end

@@ -223,6 +223,7 @@ module svl2_top
   svl2_adm_event_t [Cfg.banks-1:0] adm_s4;
   svl2_adm_hint_t [Cfg.banks-1:0] adm_s3;
   logic [Cfg.banks-1:0] rsv_valid;
+  logic [Cfg.banks-1:0] rsv_token;
   part_id_t [Cfg.banks-1:0] rsv_part;
   logic [Cfg.banks-1:0][Cfg.partitions-1:0] retry_pending;
   logic [Cfg.banks-1:0][Cfg.partitions-1:0] token_ok;
@@ -389,6 +390,7 @@ module svl2_top
         .adm_s4_o          (adm_s4[b]),
         .adm_s3_o          (adm_s3[b]),
         .rsv_valid_o       (rsv_valid[b]),
+        .rsv_token_o       (rsv_token[b]),
         .rsv_part_o        (rsv_part[b]),
         .retry_pending_o   (retry_pending[b]),
         .token_ok_i        (token_ok[b]),
@@ -417,6 +419,7 @@ module svl2_top
       .adm_s4_i         (adm_s4),
       .adm_s3_i         (adm_s3),
       .rsv_valid_i      (rsv_valid),
+      .rsv_token_i      (rsv_token),
       .rsv_part_i       (rsv_part),
       .pending_i        (retry_pending),
       .wbuf_req_valid_i (wbuf_req_valid),

@@ -708,6 +708,56 @@ task automatic test_cmo_quota();
   report_case("core_retries_beside_maintenance", int'(model.get_stat("retries")), commands);
 endtask
 
+// A partition whose balance is below one token at a zero rate can never take a token again.
+// The maintenance steps charged to it are refused for its MSHR ceiling while the cores fill
+// the other partitions; their credits need no token, so the command ends and its data checks.
+task automatic test_cmo_token();
+  int part = arg_int("cmo_part", 5);
+  int min = (Cfg.mshrs >= 8) ? 3 : 1;
+  int max = (Cfg.mshrs >= 8) ? 6 : 2;
+  int ticket;
+  longint took;
+  logic [31:0] retries;
+  logic [31:0] stall;
+  reset_register_shadow();
+  for (int c = 0; c < Cores; c++) begin
+    setup_port_part(c, c);
+    setup_part_mshr(c, (c == Cores - 1 && Cfg.mshrs < 8) ? 0 : min, max);
+    setup_part_bw(c, 48, 8);
+  end
+  setup_part_mshr(part, 0, 1);
+  build_footprint(arg_int("fp_sets", 4), arg_int("fp_tags", 2 * Cfg.ways), 5000);
+
+  // one miss of the partition takes its last token, and a zero rate never refills it
+  setup_part_bw(part, 0, 1);
+  setup_port_part(0, part);
+  ticket = l1[0].load(line_at(1, 0, 7000), 0);
+  wait_op(0, ticket);
+  setup_port_part(0, 0);
+  if (abort) return;
+
+  for (int c = 0; c < Cores; c++) begin
+    l1[c].op_pct = 100;
+    l1[c].max_txns = 8;
+    l1[c].max_ops = 8;
+    l1[c].store_pct = 50;
+    l1[c].unique_pct = 20;
+    l1[c].drop_pml = 40;
+  end
+  wait_cycles(2000);
+  cmo_by_all(CMO_CLEAN_INV, 1, part);
+  cmo_wait(arg_int("cmo_limit", 40 * cmo_all_min_cycles + 100000), 0, cmo_all_min_cycles, took);
+  if (abort) return;
+  $display("STAT cmo_token_command_cycles %0d", took);
+  stop_traffic();
+  wait_quiet(30000);
+  cmo.finish();
+  apb_read(RegPartRetry + 12'(4 * part), retries);
+  apb_read(RegPartBwStall + 12'(4 * part), stall);
+  report_case("maintenance_step_retried", int'(retries), 1);
+  report_case("retry_pending_without_token", int'(stall), 1);
+endtask
+
 // the steps take at most one pipe slot in eight per bank: an ALL command on an empty cache
 // needs eight cycles per way and set, and core traffic to one bank keeps at least seven
 // slots in eight
@@ -789,6 +839,7 @@ task automatic run_cmo_test(input string name, output bit found);
     "cmo_reset": test_cmo_reset();
     "cmo_race": test_cmo_race();
     "cmo_quota": test_cmo_quota();
+    "cmo_token": test_cmo_token();
     "cmo_rate": test_cmo_rate();
     default: found = 0;
   endcase

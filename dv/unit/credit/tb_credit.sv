@@ -102,6 +102,7 @@ module tb_credit
   part_id_t [Banks-1:0] credit_part;
   requester_t [Banks-1:0] credit_src;
   logic [Banks-1:0] rsv_valid;
+  logic [Banks-1:0] rsv_token;
   part_id_t [Banks-1:0] rsv_part;
   logic [Banks-1:0][MshrCountBits-1:0] rsv_mshr_count;
   logic [Banks-1:0][WaitCountBits-1:0] rsv_wait_count;
@@ -189,6 +190,7 @@ module tb_credit
         .credit_src_o     (credit_src[b]),
         .credit_ready_i   (credit_ready[b]),
         .rsv_valid_o      (rsv_valid[b]),
+        .rsv_token_o      (rsv_token[b]),
         .rsv_part_o       (rsv_part[b]),
         .rsv_mshr_count_o (rsv_mshr_count[b]),
         .rsv_wait_count_o (rsv_wait_count[b]),
@@ -210,6 +212,7 @@ module tb_credit
       .adm_s4_i         (adm_s4),
       .adm_s3_i         (adm_s3),
       .rsv_valid_i      (rsv_valid),
+      .rsv_token_i      (rsv_token),
       .rsv_part_i       (rsv_part),
       .pending_i        (pending),
       .wbuf_req_valid_i (wbuf_req_valid),
@@ -547,9 +550,11 @@ module tb_credit
       for (int p = 0; p < Parts; p++) begin
         bit any_src = 0;
         for (int r = 0; r < Requesters; r++) begin
-          if (pend[b][p][r] > 0 && (r >= Cores || rsp_ok[b][r])) any_src = 1;
+          if (pend[b][p][r] > 0 && (r >= Cores || rsp_ok[b][r]) &&
+              (exp_arb_tok[b][p] || r == RequesterCmo))
+            any_src = 1;
         end
-        ready_p[b][p] = any_src && exp_arb_admit[b][p] && exp_arb_tok[b][p] && room_m[b];
+        ready_p[b][p] = any_src && exp_arb_admit[b][p] && room_m[b];
       end
       if (room_w[b] && offer_part[b].size() < OfferDepth) begin
         for (int k = 1; k <= Parts && !pick[b]; k++) begin
@@ -564,7 +569,8 @@ module tb_credit
         bit found = 0;
         for (int k = 1; k <= Requesters && !found; k++) begin
           int r = (last_src[b][pick_p[b]] + k) % Requesters;
-          if (pend[b][pick_p[b]][r] > 0 && (r >= Cores || rsp_ok[b][r])) begin
+          if (pend[b][pick_p[b]][r] > 0 && (r >= Cores || rsp_ok[b][r]) &&
+              (exp_arb_tok[b][pick_p[b]] || r == RequesterCmo)) begin
             found = 1;
             pick_r[b] = r;
           end
@@ -572,6 +578,10 @@ module tb_credit
       end
       check(rsv_valid[b] == pick[b], $sformatf(
             "bank %0d credit pick %0d, expected %0d", b, rsv_valid[b], pick[b]));
+      check(rsv_token[b] == (pick[b] && pick_r[b] != RequesterCmo), $sformatf(
+            "bank %0d credit token %0d, expected none for maintenance", b, rsv_token[b]));
+      if (pick[b] && pick_r[b] == RequesterCmo && !exp_arb_tok[b][pick_p[b]])
+        covered("maintenance_credit_without_token");
       if (pick[b] && rsv_valid[b]) begin
         check(int'(rsv_part[b]) == pick_p[b], $sformatf(
               "bank %0d credit for partition %0d, expected %0d", b, rsv_part[b], pick_p[b]));
@@ -641,8 +651,8 @@ module tb_credit
       if (s3_out[b] == OutAlloc && !(o.kind == OpCredAlloc) && o.fill) dut_takes[o.part]++;
       if (model_take) model_takes[o.part]++;
       if (s3_out[b] == OutRetry) covered(gated ? "retry_gated" : "retry");
-      if (rsv_valid[b]) dut_takes[rsv_part[b]]++;
-      if (pick[b]) model_takes[pick_p[b]]++;
+      if (rsv_valid[b] && rsv_token[b]) dut_takes[rsv_part[b]]++;
+      if (pick[b] && pick_r[b] != RequesterCmo) model_takes[pick_p[b]]++;
     end
 
     // apb access phase
@@ -706,9 +716,9 @@ module tb_credit
       longint cap = longint'(burst_r[p]) * Unit;
       for (int b = 0; b < Banks; b++) begin
         sum -= longint'(s4_take[b][p]) * Unit;
-        if (pick[b] && pick_p[b] == p) sum -= Unit;
+        if (pick[b] && pick_p[b] == p && pick_r[b] != RequesterCmo) sum -= Unit;
         if (adm_s4[b].credited && !adm_s4[b].fill && !adm_s4[b].wait_entry &&
-            int'(adm_s4[b].part) == p)
+            !adm_s4[b].no_token && int'(adm_s4[b].part) == p)
           sum += Unit;
         if (wbuf_done_valid[b] && wbuf_done_dirty[b] && wb_part[b][wbuf_done_idx[b]] == p) begin
           sum -= Unit;
@@ -769,7 +779,8 @@ module tb_credit
         o.part = offer_part[b].pop_front();
         o.src  = offer_src[b].pop_front();
         o.kind = credited_kind();
-        o.fill = ($urandom_range(99) < cred_fill_pct);
+        // a maintenance step never reads memory
+        o.fill = (o.src != RequesterCmo) && ($urandom_range(99) < cred_fill_pct);
         entry_q[b].push_back(o);
         entry_due[b].push_back(int'(cycle) + $urandom_range(12, 2));
       end
@@ -824,6 +835,7 @@ module tb_credit
       o = s3_op[b];
       e.part = part_id_t'(o.part);
       e.credited = o.kind inside {OpCredAlloc, OpCredWait, OpCredHit};
+      e.no_token = e.credited && o.src == RequesterCmo;
       case (s3_out[b])
         OutAlloc: begin
           int m = 0;
@@ -876,7 +888,7 @@ module tb_credit
         if (w.kind == OpCredWait) begin
           nx_requeue[b] = 1;
           w.kind = credited_kind();
-          w.fill = ($urandom_range(99) < cred_fill_pct);
+          w.fill = (w.src != RequesterCmo) && ($urandom_range(99) < cred_fill_pct);
           covered("requeue");
         end else begin
           w.fresh = 0;
@@ -1254,13 +1266,19 @@ module tb_credit
     cred_alloc_pct = 100;
     cred_fill_pct = 100;
     release_pct = 50;
-    for (int n = 0; n < 8; n++) inject_retry(0, p_tok, RequesterCmo);
+    for (int n = 0; n < 8; n++) inject_retry(0, p_tok, RequesterIo);
     idle(100);
     check(pend_any(0, p_tok) && balance[p_tok] < Unit, "tokens of the partition run out");
     pick_log[0].delete();
     idle(100);
     check(picks_of(0, p_tok) == 0, "credit to a partition without a token");
     covered("no_token_no_credit");
+    // a maintenance retry needs no token and gets its credit all the same
+    for (int n = 0; n < 4; n++) inject_retry(0, p_tok, RequesterCmo);
+    idle(100);
+    check(picks_of(0, p_tok) == 4, $sformatf(
+          "%0d credits to maintenance retries without a token, expected 4", picks_of(0, p_tok)));
+    check(balance[p_tok] < Unit, "maintenance credits gave the partition a token");
     apb_read(AddrPartBwStall + 12'(4 * p_tok));
     apb_write(AddrPartBw + 12'(4 * p_tok), bw_value(64, 2));
     drain();
@@ -1390,6 +1408,7 @@ module tb_credit
       "round_robin_order",
       "ceiling_no_credit",
       "no_token_no_credit",
+      "maintenance_credit_without_token",
       "unreserved_mshr",
       "rates"
   };
