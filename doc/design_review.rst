@@ -278,3 +278,15 @@ their make target.
        write enters S1 until its outcome, and offers a write parked after one again at once.
        The Saverne-L2 Architecture Reference, section Port unit, now says so.
      - ``wb_park_race_small``, which hangs if the link waits for a later pulse
+   * - U9
+     - Partition 5 has TOKENS 0 and a balance below one token. A CLEAN_ALL charged to it has a
+       step refused for its MSHR ceiling and answered RETRY to the maintenance sequencer. The
+       credit arbiter credits only a partition that has a token, so the step never gets its
+       CREDIT, CMO_STATUS stays BUSY and ignores every new command until reset.
+     - Progress
+     - A maintenance step never reads memory, so the credit arbiter offers a credit to a
+       pending retry of the maintenance sequencer without the token condition and reserves no
+       token for it, and the credited step gives none back. Core and io retries still wait for
+       a token, since their resend may be a miss.
+     - ``cmo_token_small``, ``make unit-credit`` and the assertion ``credit_token_a`` in every
+       test
