@@ -260,13 +260,6 @@ their make target.
        take effect in AW order, and B responses come in order per ID. The Interface
        Specification no longer promised order between same-ID writes to different lines.
      - ``io_order_small`` and ``io_order_full`` (B order per ID and one request per line)
-   * - U8
-     - The grant bound of N = 40 cycles depends on a write-back's B response, because a read of
-       a line whose write-back is pending waits for that B, and the assumptions did not limit B.
-     - Documentation
-     - The assumptions of the progress bound now include a B response within M cycles of the
-       last W beat.
-     - ``make formal`` (``bank_bound_prove``, undecided so far)
    * - U5
      - Core 0 holds L in M in bank 0, and core 1's ReadShared L snoops core 0. Core 0 sends a
        WriteBack of L and answers the snoop from its write-back buffer, and the bank takes the
@@ -278,6 +271,33 @@ their make target.
        write enters S1 until its outcome, and offers a write parked after one again at once.
        The Saverne-L2 Architecture Reference, section Port unit, now says so.
      - ``wb_park_race_small``, which hangs if the link waits for a later pulse
+   * - U6
+     - Core 0's ReadUnique takes MSHR m0 on line L and snoops cores 1 and 2. A CLEAN_INV step
+       of L waits on m0, and core 3's ReadShared of L waits behind it. The step takes m0 over,
+       and if the maintenance flow freed m0 without replaying the rest of the request-line list,
+       core 3's request would never be answered.
+     - Lost request, if confirmed
+     - None yet. Reading the MSHR unit, a maintenance entry passes through the replay phase
+       after its victim lock releases, which replays the request-line list, but no directed
+       test confirms it.
+     - None yet
+   * - U7
+     - The pending-write table of bank 0 is full, and core 1's miss evicts dirty line L, whose
+       way is written invalid while its MSHR waits for a write-back buffer. A CLEAN by address
+       of L misses in the tag and is answered at once, and the operation ends after copying the
+       pending-write entries, which do not yet hold L, so DONE is set while memory holds the
+       old L. A CLEAN of everything has the same hole for a way whose victim is still leaving.
+     - Data corruption (stale memory after DONE)
+     - None yet. The proposed fix makes the end of an operation also wait for every MSHR that
+       held a dirty victim lock when the last step ended.
+     - None yet
+   * - U8
+     - The grant bound of N = 40 cycles depends on a write-back's B response, because a read of
+       a line whose write-back is pending waits for that B, and the assumptions did not limit B.
+     - Documentation
+     - The assumptions of the progress bound now include a B response within M cycles of the
+       last W beat.
+     - ``make formal`` (``bank_bound_prove``, undecided so far)
    * - U9
      - Partition 5 has TOKENS 0 and a balance below one token. A CLEAN_ALL charged to it has a
        step refused for its MSHR ceiling and answered RETRY to the maintenance sequencer. The
