@@ -661,7 +661,11 @@ Writes enter a four-entry burst table. W beats are taken for the oldest burst th
 beats to come. The first beat in a line allocates a slot in state Collect, each beat writes its
 bytes and strobes, and the segment becomes Ready at its last beat in the line. The first line of
 a WRAP burst that comes back to it stays in Collect until the burst's last beat, so that line is
-written by one request and the burst takes effect in it at one point. The table counts the
+written by one request and the burst takes effect in it at one point. Such a read or write
+burst holds its first slot while it waits for slots for its other lines, so a read and a write
+of this kind could each wait for a line that the other holds. Only one of them holds a first
+slot at a time: the first segment of the other waits, and its W beats are held, until the
+splitter has left the read burst or the write burst's last beat is in. The table counts the
 segments of each burst and their COMP responses, and B is sent from the oldest burst when its
 last beat is in and every segment has completed. B responses leave in AW order.
 

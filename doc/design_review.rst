@@ -231,3 +231,13 @@ their make target.
        an operation, so an offered port operation loses S1 at most four times in a row.
      - ``make unit-tagpipe``, ``isolation_full`` and the assertion ``port_loss_bound_a`` in
        every test
+   * - U2
+     - Lines L0 to L3 form a 256-byte block. A WRAP write of sixteen 16-byte beats at L0+48
+       keeps L0's slot in Collect until its last beat. A WRAP read of sixteen beats at L2+32
+       keeps L2's slot until its last segment, takes L3 and waits for L0. The write fills L1
+       and waits for L2 with WREADY low, and neither burst moves.
+     - Deadlock
+     - Of the bursts that come back to their first line, one read and one write, only one
+       holds its first slot at a time. The other allocates its first slot only when the read
+       has been split or the write's last beat is in, and holds its W beats until then.
+     - ``io_wrap_cross_small`` and the assertion ``one_revisit_hold_a`` in every io test

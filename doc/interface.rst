@@ -1585,7 +1585,9 @@ its B response. An io read returns for each line the value that the line held at
 between its AR handshake and the R beat that carries the last of its bytes in that line. A WRAP
 burst that starts inside a line and covers more than one line comes back to that line in its
 last beats. Both parts in that line are one request with one point, so a write that covers the
-line in its two parts is a write of the whole line. Between an io access and a core access to
+line in its two parts is a write of the whole line. While the slave accepts the beats of such a
+WRAP write, it splits no such WRAP read, and while it splits such a read, it takes no beat of
+such a write, so the two cannot wait for each other. Between an io access and a core access to
 one line, the order is free within these bounds.
 
 APB

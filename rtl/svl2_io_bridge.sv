@@ -219,6 +219,14 @@ module svl2_io_bridge
     end
   end
 
+  // A burst that comes back to its first line holds that slot while it waits for its other
+  // lines, so two such bursts, one read and one write, could each wait for a line the other
+  // holds. Only one of them holds a first slot at a time; the other starts when it has done.
+  logic   rd_first_revisit;
+  logic   wr_first_revisit;
+  logic   rd_revisit_hold;
+  logic   wr_revisit_hold;
+
   // read bursts waiting to be split
   burst_t ar_burst;
   burst_t split_burst;
@@ -298,10 +306,13 @@ module svl2_io_bridge
       split_burst
   ) && (split_addr[MaxPaBits-1:LineOffsetBits] == split_burst.addr[MaxPaBits-1:LineOffsetBits]);
   assign rd_reuse = !ar_empty && split_back && !order_full;
-  assign rd_alloc_want = !ar_empty && !split_back && (split_active_q || !ret_full) && !order_full;
+  assign rd_alloc_want = !ar_empty && !split_back && (split_active_q || !ret_full) && !order_full &&
+      !(rd_first_revisit && wr_revisit_hold);
   assign rd_alloc_line = split_addr[MaxPaBits-1:LineOffsetBits];
   assign split_step = rd_alloc || rd_reuse;
   assign ar_pop = split_step && seg_last;
+  assign rd_first_revisit = !split_active_q && revisits(split_burst);
+  assign rd_revisit_hold = split_active_q && revisits(split_burst);
   assign order_in.slot = rd_reuse ? split_first_q : free_slot;
   assign order_in.offset = split_addr[5:0];
   assign order_in.beats = seg_beats;
@@ -506,7 +517,10 @@ module svl2_io_bridge
   assign w_back = w_park_valid_q &&
       (w_addr[MaxPaBits-1:LineOffsetBits] == w_burst.addr[MaxPaBits-1:LineOffsetBits]);
   assign w_need_slot = !w_seg_open_q && !w_back;
-  assign wr_alloc_want = init_done_i && w_have_burst && s_axi_wvalid_i && w_need_slot;
+  assign wr_first_revisit = w_have_burst && !w_started_q && revisits(w_burst);
+  assign wr_revisit_hold = w_have_burst && w_started_q && revisits(w_burst);
+  assign wr_alloc_want = init_done_i && w_have_burst && s_axi_wvalid_i && w_need_slot &&
+      !(wr_first_revisit && rd_revisit_hold);
   assign wr_alloc_line = w_addr[MaxPaBits-1:LineOffsetBits];
   assign s_axi_wready_o = init_done_i && w_have_burst && (!w_need_slot || wr_alloc);
   assign w_take = s_axi_wvalid_i && s_axi_wready_o;
@@ -811,6 +825,8 @@ module svl2_io_bridge
       w_park_valid_q |-> slot_state_q[w_park_slot_q] == SlotCollect);
   one_slot_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_twice);
+  one_revisit_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_revisit_hold && wr_revisit_hold));
 
   // responses name a slot that is in the bank, and credits a slot that was retried
   for (genvar b = 0; b < Banks; b++) begin : gen_rsp_asserts

@@ -62,6 +62,8 @@ class svl2_tb_io_master;
   int max_reads = 8;
   int max_writes = 8;
   int timeout = 20000;
+  // a directed test may read lines beside a write of them; the io reference model orders both
+  bit read_beside_write = 0;
 
   // random traffic
   int op_pct = 0;
@@ -304,9 +306,9 @@ class svl2_tb_io_master;
     foreach (b.lines[i]) begin
       line_addr_t line = b.lines[i];
       if (b.write) begin
-        if (read_lines.exists(line)) return 1;
+        if (read_lines.exists(line) && !read_beside_write) return 1;
         if (write_lines.exists(line) && write_line_id[line] != int'(b.id)) return 1;
-      end else if (write_lines.exists(line)) begin
+      end else if (write_lines.exists(line) && !read_beside_write) begin
         return 1;
       end
     end

@@ -247,6 +247,36 @@ task automatic test_io_bursts();
   report_case("narrow_or_unaligned_burst", narrow, iterations);
 endtask
 
+// a WRAP write and a WRAP read of one 256-byte block, each coming back to its first line: the
+// write starts at L0+48 and the read at L2+32, so each reaches a line that the other holds
+task automatic test_io_wrap_cross();
+  int rounds = arg_int("rounds", 4);
+  int overlapped = 0;
+  io_master.read_beside_write = 1;
+  for (int i = 0; i < rounds && !abort; i++) begin
+    logic [39:0] block = byte_addr(line_at(0, 0, 3700 + i), 0);
+    svl2_tb_io_burst w;
+    svl2_tb_io_burst r;
+    svl2_tb_io_burst check;
+    expect_true(block[7:0] == '0, "io_wrap_cross: block not 256-byte aligned");
+    for (int k = 0; k < 4; k++) add_to_sweep(line_addr_t'((block >> LineOffsetBits) + k));
+    io_issue(w, 1, io_id_t'(1), block + 40'd48, 15, 4, AxiBurstWrap);
+    io_issue(r, 0, io_id_t'(2), block + 40'd160, 15, 4, AxiBurstWrap);
+    if (w == null || r == null) break;
+    io_wait(w, 5000);
+    io_wait(r, 5000);
+    if (abort) break;
+    if (r.addr_at < w.finished && w.addr_at < r.finished) overlapped++;
+    // the block read back afterwards shows the write
+    io_issue(check, 0, io_id_t'(3), block, 15, 4);
+    io_wait(check, 5000);
+  end
+  io_master.read_beside_write = 0;
+  expect_true(overlapped > 0, "io_wrap_cross: the WRAP read and write never overlapped");
+  report_case("wrap_read_beside_wrap_write", overlapped, rounds);
+  io_footprint_from_cores();
+endtask
+
 // poison on io reads and through io merges, which leave a byte-written word poisoned
 task automatic test_io_poison();
   line_addr_t a = line_at(Cfg.banks - 1, 1, 3600);
@@ -480,6 +510,7 @@ task automatic run_io_test(string name, output bit found);
     "io_write_race": test_io_write_race();
     "io_order": test_io_order();
     "io_bursts": test_io_bursts();
+    "io_wrap_cross": test_io_wrap_cross();
     "io_poison": test_io_poison();
     "io_exclusive": test_io_exclusive();
     "io_random": test_io_random();
