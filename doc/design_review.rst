@@ -243,6 +243,16 @@ their make target.
        the next cycle. The assertion ``one_buffer_write_a`` checks the RAM's single write.
      - ``cmo_race_small_1`` to ``cmo_race_small_4``, ``cmo_race_full`` and the assertion in
        every test
+   * - U2
+     - Lines L0 to L3 form a 256-byte block. A WRAP write of sixteen 16-byte beats at L0+48
+       keeps L0's slot in Collect until its last beat. A WRAP read of sixteen beats at L2+32
+       keeps L2's slot until its last segment, takes L3 and waits for L0. The write fills L1
+       and waits for L2 with WREADY low, and neither burst moves.
+     - Deadlock
+     - Of the bursts that come back to their first line, one read and one write, only one
+       holds its first slot at a time. The other allocates its first slot only when the read
+       has been split or the write's last beat is in, and holds its W beats until then.
+     - ``io_wrap_cross_small`` and the assertion ``one_revisit_hold_a`` in every io test
    * - U3
      - Cores 0 and 1 take turns with ReadUnique on line L, and each replayed waiter takes the
        MSHR over, so L stays locked. An io write of L is answered RETRY on the lock, and its
