@@ -1,8 +1,10 @@
 # Saverne-L2
 
 Saverne-L2 is a 1 MiB, 16-way, two-bank inclusive L2 cache in SystemVerilog. It is also the MESI
-coherence directory for four application cores, keeps 32 misses in flight, and talks to memory
-through a 256-bit AXI4 master. Software configures it through a 32-bit APB register file.
+coherence directory for four application cores, keeps 32 misses in flight, isolates eight
+hardware partitions by way, miss slot and memory bandwidth, and talks to memory through a
+256-bit AXI4 master. Software configures it and runs cache maintenance through a 32-bit APB
+register file. The io build adds a 128-bit I/O-coherent AXI4 slave for an accelerator.
 
 ```
              core 0..3 links (REQ, RSP, SNP, SNPRSP, ACK)      io AXI4 slave (io build)
@@ -10,33 +12,34 @@ through a 256-bit AXI4 master. Software configures it through a 32-bit APB regis
                      +---------+---------------------------------------+--------+
                      |                         svl2_port                          |
                      |  credits, read and write buffers, per-bank arbiters,       |
-                     |  response and snoop muxes                                  |
+                     |  response and snoop muxes, svl2_io_bridge (io build)       |
                      +-------------+-------------------------------+--------------+
                                    |                               |
                  +-----------------+-----------+   +---------------+-------------+
                  | svl2_bank 0                 |   | svl2_bank 1                 |
                  |  svl2_tagpipe + svl2_repl   |   |  (same units)               |
                  |  svl2_mshr   svl2_snoop     |   |                             |
-                 |  svl2_data                  |   |                             |
+                 |  svl2_data   svl2_credit    |   |                             |
+                 |  svl2_quota                 |   |                             |
                  +-----------------+-----------+   +---------------+-------------+
                                    |                               |
                      +-------------+-------------------------------+--------------+
                      |                          svl2_mem                          |
                      |   AXI4 master, write-back buffers, pending-write and       |
-                     |   failed-write tables                                      |
+                     |   failed-write tables          svl2_tokens (per partition) |
                      +-------------------------------+----------------------------+
                                                      |
                                               AXI4 memory, 256 bit
-       APB --- svl2_csr (registers, counters, error status, irq_o)
+       APB --- svl2_csr (registers, counters, error status, irq_o) --- svl2_cmo_seq
 ```
 
 ## Documents
 
 | document | contents |
 |---|---|
-| doc/interface.rst | ports, core port protocol, request outcomes, AXI4 and APB behaviour, errors, reset |
+| doc/interface.rst | ports, core port protocol, request outcomes, maintenance, io slave, AXI4 and APB behaviour, errors, reset |
 | doc/registers.rst | register map |
-| doc/architecture.rst | microarchitecture reference |
+| doc/architecture.rst | microarchitecture reference, protocol models |
 | doc/design_review.rst | design review findings and the tests that cover them |
 | include/svl2_regs.h | register offsets and fields for software |
 
@@ -47,11 +50,11 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 
 | command | what it does |
 |---|---|
-| `make ci` | lint, elab, unit tests, planted faults and top-level tests; `.ci/run` runs the same steps |
+| `make ci` | lint, elab, unit tests, planted faults and the top-level tests of both builds; `.ci/run` runs the same steps |
 | `make lint` | Verilator -Wall and slang on the cpu and io builds |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit and credit units, and a bring-up test of the io slave with idle cores |
-| `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt`, ending in `N passed, N failed` |
+| `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit, credit units and io slave |
+| `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt` on CfgSmall and CfgFull, ending in `N passed, N failed` |
 | `make test VARIANT=io` | top-level tests of `dv/tests/cases/tests_io.txt` on CfgSmallIo and CfgFullIo, io tests and a few cpu tests |
 | `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
@@ -60,24 +63,24 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
 
-The test command is `make ci`. On an 8-core machine it takes about 21 minutes, most of it in the
-planted-fault runs and the top-level tests.
+The test command is `make ci`. It runs lint, elab, the unit tests and the planted faults in turn,
+then the top-level lists of both builds side by side, and ends with one line that counts both.
 
 ## Features
 
 | feature | state |
 |---|---|
 | four credited core links with read and write buffers, weighted round-robin with a 32-cycle age bound | built, tested at the top level |
-| per-bank four-stage tag pipe over a 1R1W tag and directory RAM, MESI directory with presence bits | built, unit and top-level tests |
-| 16 MSHRs per bank, request and victim locks, in-order wait lists, takeover by a waiter | built, unit and top-level tests |
+| per-bank four-stage tag pipe over a 1R1W tag and directory RAM, MESI directory with presence bits, port bound of four internal passes in S1 | built, unit and top-level tests |
+| 16 MSHRs per bank, request and victim locks, in-order wait lists, takeover by a waiter, bounded wait of a miss whose ways are all pinned | built, unit and top-level tests |
 | snoops with grant IDs and grant tables, dirty data forwarding, WriteBack races | built, unit and top-level tests |
 | tree PLRU restricted to the partition's way mask and unpinned ways, occupancy counts | built, top-level tests |
 | data RAM with SECDED per 64 bits, scrub of corrected lines, poison per word | built, unit and top-level tests |
-| AXI4 master with write-back buffers, pending-write and failed-write tables | built, unit and top-level tests |
+| AXI4 master with write-back buffers in RAM, pending-write and failed-write tables | built, unit and top-level tests |
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
-| APB register file, counters, error status and interrupt | built except the maintenance registers |
-| cache maintenance operations | not built |
-| io build with the 128-bit I/O-coherent AXI4 slave | built, top-level tests (`make test VARIANT=io`) and a bring-up test in `make unit` |
+| APB register file, counters, error status and interrupt | built, top-level tests |
+| cache maintenance: CLEAN, INV and CLEAN_INV by address, set and way, or all, at one pipe slot in eight per bank | built, top-level tests |
+| io build with the 128-bit I/O-coherent AXI4 slave: INCR and WRAP bursts, io reads of owned lines, full and partial writes with poison kept per word | built, unit and top-level tests |
 
 ## Measured results
 
@@ -86,40 +89,39 @@ planted-fault runs and the top-level tests.
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
 | aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.41 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
-| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 25 cycles (13 solo) | `make test`, isolation_pipelined_full |
+| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 27 cycles (13 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.0 cycles, 65,538 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.042 per cycle | `make test`, cmo_rate_full |
-| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.45% | `make test`, fairness_weighted_full |
-| the same with 24 misses in flight per core | within 5% of share | 6.1% | `make test`, fairness_weighted_deep_full |
-| memory lines per partition, equal weights | within 3% of share | 0.01% | `make test`, fairness_equal_full |
+| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.14% | `make test`, fairness_weighted_full |
+| the same with 24 misses in flight per core | within 5% of share | 5.3% | `make test`, fairness_weighted_deep_full |
+| memory lines per partition, equal weights | within 3% of share | 0.02% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.371 | `make test`, stream_retry_full |
+| streaming misses with retries | 0.5 lines per cycle | 0.375 | `make test`, stream_retry_full |
 | full build, standard cells and macros | | 374,624 cells, 240 macros | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -915.5 ps, 2,632 failing endpoints | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 214,796 cells, 34 macros | `make synth SYN_BUILD=pnr` |
 | pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -598 ps | `make synth SYN_BUILD=pnr` |
-| io reads of whole lines that hit, 16-beat INCR bursts | | 0.247 lines per cycle (the slave's limit is 0.25) | `make unit-io`, full build |
-| io writes of whole lines that hit | | 0.247 lines per cycle | `make unit-io`, full build |
+| io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
+| io whole-line writes of resident lines | | 0.250 lines per cycle | `make test VARIANT=io`, io_throughput_full |
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
 | io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
 | RTL line points hit, cpu build | 90% per file and for the block | 99.8% (552 of 553), every file at least 94.4% | `make coverage` |
 | RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5% | `make coverage` |
 | test plan cover points hit, cpu build | every point | 58 of 63 | `make coverage` |
 
-The full-build figures come from `make synth JOBS=2` on the tree with the write-back buffer
-lines and the MSHR line data in RAM wrappers and with the PART_MSHR, scrub drop and quota fixes,
-at the flow's memory limit of 4,096 bits. The same command on the tree before those changes,
-which needed `SYNTH_MEMORY_MAX_BITS=8320`, gave 553,343 cells, 192 macros and a worst slack of
--1,079 ps with 4,067 failing endpoints. The pnr figures come from `make synth SYN_BUILD=pnr
-JOBS=2` on the tree before those changes and were not repeated after them. In the pnr build the
-moved arrays are under 4,096 bits and stay in flops, and its three failing paths (the PSLVERR
-decode, the quota margin and the scrub drop counter) are the ones that the fixes address, which
-has not been measured in that build. Each
-synthesis run takes about 47 minutes on two cores. Layout was run once on svl2_csr alone, on an
-earlier tree, to check the flow: every net routed, no router DRC violation, and setup and hold
-slack positive at both corners. No other unit has been laid out, and the unit-by-unit
-`make pnr` has not been run.
+The full build was synthesized three times with `make synth JOBS=2` or `JOBS=4`. On the tree
+before the storage moves and timing fixes, with `SYNTH_MEMORY_MAX_BITS=8320`, it gave 553,343
+cells, 192 macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the
+write-back buffer lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and
+quota fixes, at the flow's limit of 4,096 bits and before the maintenance and io units were
+merged, it gave the 374,624 cells, 240 macros and -915.5 ps in the table, and the paths below.
+The MSHR line data is back in flops in the tree as it stands (see the known issues).
+The tree as it stands has not been synthesized. The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on the
+tree before those changes and were not repeated. Each synthesis run takes 45 to 50 minutes.
+Layout was run once on svl2_csr alone, on an earlier tree, to check the flow: every net routed,
+no router DRC violation, and setup and hold slack positive at both corners. No other unit has
+been laid out, and the unit-by-unit `make pnr` has not been run.
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,
@@ -181,7 +183,7 @@ memory, write-back buffer, token and data units, and `build/coverage/report.txt`
 its count. On this machine, shared with other jobs and with `--jobs 2`, the unit part
 (`make coverage-unit`) took 41 minutes and the top-level part (`make coverage-test`) 17 minutes,
 14 of them building the two coverage models. The two parts were run separately, while
-`make coverage` runs them one after the other. The io build is not covered, because it has no test list yet.
+`make coverage` runs them one after the other. The io build has not been covered.
 
 ## Formal verification
 
@@ -259,17 +261,22 @@ events it sees.
 
 | item | reason |
 |---|---|
-| cache maintenance operations | not built; CMO_CTRL, CMO_ADDR_LO, CMO_ADDR_HI and CMO_STATUS answer PSLVERR, so reset_regs_small and reset_regs_full fail and are listed as known |
-| io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
-| io writes on locked lines | an io write that meets a locked line is answered RETRY and sent again on its credit instead of waiting in order in the wait pool, because the pool keeps no line data; a line that stays locked can cost it several retry rounds |
-| isolation_pipelined_full | partition 0's hit latency p99 is 25 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream. The test's stage printout puts the extra wait in the port queue (18 cycles at p99 from REQ to the offer at S1, 7 solo), while S1 arbitration adds at most 4 and the response path at most 3. PORT_WEIGHT[0] = 8 gives 24 cycles, and a port loss limit of 1 with that weight gives 22, so the stream cores' write-class requests, which go ahead of reads, and their aged heads are the likely cause; no fix has been made |
-| fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
+| isolation_pipelined_full | partition 0's hit latency p99 is 25 to 27 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (13 solo). The test's stage printout puts the extra wait in the port queue (18 cycles at p99 from REQ to the offer at S1, 7 solo), while S1 arbitration adds at most 4 and the response path at most 3. PORT_WEIGHT[0] = 8 gave 24 cycles, and a port loss limit of 1 with that weight 22, so the stream cores' write-class requests, which go ahead of reads, and their aged heads are the likely cause; no fix has been made |
+| fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (5.3% to 6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
 | stream_dirty_full | 0.444 lines per cycle against 0.5; the MSHR lifetime of about 72 cycles at 50 cycles of memory latency limits a clean stream to the same figure |
-| stream_retry_full | 0.371 lines per cycle against 0.5 with retries in the loop |
-| timing | `make synth` misses 333 MHz by 915.5 ps before placement; the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address (36 macros) or the S4 data command into the data RAM enables (60 macros); registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
-| area of the pnr build | 214,796 cells, so a whole-block layout is out of reach; `make pnr` lays out the units one by one, but only svl2_csr has been laid out |
-| coverage | the coverage target (90% of lines and branches) is not built |
-| protocol models | `make model` does not finish: svl2_protocol explored 11.6 million states with 1.8 million still queued at its limit and found no error, and svl2_pipe also reached its limit; both must be cut down to finish within five minutes |
-| coverage, MSHR pool | cover points retry_no_free_mshr and credit_after_mshr_retry are not hit, because no test refuses a request only for want of a free MSHR, although the pool is full in many cycles, so `make coverage` fails its target |
-| formal | `make formal` passes eight proofs (six unbounded, the bank invariants to depth 24, a response bound to depth 28) but is not yet part of CI; the depth-24 bank proof does not reach a WriteBack completion, a dataless CleanUnique grant or a dirty victim write-back, the depth-28 bound covers only requests taken in the first cycles after the invalidation walk, so a grant within a bound is not proved in general, and there is no proof of the whole top |
-| CI time | `.ci/run` takes about 21 minutes on 8 cores, over the ten-minute aim |
+| stream_retry_full | 0.375 lines per cycle against 0.5 with retries in the loop |
+| io writes on locked lines | an io write that meets a locked line or a set whose allowed ways are all pinned is answered RETRY, also as a credited resend, because the wait pool keeps no line data. While cores keep the line locked by taking the MSHR over in turn, the io write gets no bound (design review U3) |
+| io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
+| io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
+| maintenance write-back errors | a write-back answered SLVERR or DECERR while a maintenance operation is BUSY sets its ERROR even when the write-back came from core traffic, because write-back buffers are not tagged by their cause, and BUSY also waits for core write-backs that were pending when the last step ended |
+| maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
+| synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is back in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, which the beat-wide line RAMs cannot do yet; `make synth` of the full build therefore needs `SYNTH_MEMORY_MAX_BITS=8320` |
+| timing | `make synth` misses 333 MHz before placement (figures above); the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address or the S4 data command into the data RAM enables; registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
+| area of the pnr build | 214,796 cells, so a whole-block layout is out of reach; `make pnr` lays out the units one by one, but only svl2_csr has been laid out, on an earlier tree |
+| module size | svl2_tagpipe.sv (1,238 lines), svl2_mshr.sv, svl2_io_bridge.sv, svl2_port_link.sv and svl2_mem_wbuf.sv are over the 600 lines of logic past which a module is split |
+| coverage | `make coverage` runs outside CI because it takes about an hour (41 minutes of unit runs and 17 of top-level runs at two jobs), and its figures were measured on the cpu build before the maintenance and io merge; the io build has no coverage run |
+| coverage, cover points | retry_no_free_mshr and credit_after_mshr_retry are not hit, because no test refuses a request only for want of a free MSHR; single_bit_error_corrected, double_bit_error_detected and scrub_written are not hit, because the top-level testbench injects no data RAM bit errors; a fill error with waiters is three points that are not crossed |
+| coverage, lines not reached | the saturation arm of the register file's 32-bit counters and the shared-grant arm of the decision unit's grant kind function are reached by no test |
+| formal | `make formal` fails and runs outside CI (35 minutes). The bank invariants are proved to depth 24 only, and abc pdr on them stopped undecided after 1,200 s. Four of the seven corner cases are not reached within depth 24 (a WriteBack completion, a dataless CleanUnique grant, a CleanUnique that loses, a dirty victim write-back). The grant bound of N = 40 cycles stated in the Interface Specification is checked to depth 28 for the first requests only and bank_bound_prove ends undecided, so it is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
+| protocol models | each `make model` run finishes in under a minute, but the protocol runs enable one of CleanUnique, Evict and silent drops each, so a race between two different ones of them is not checked, and neither model includes maintenance operations; the pipe model has no io requests |
+| planted faults | the 30 rows cover the RAM wrappers, SECDED, data, FIFO, arbiter, memory, MSHR, wait pool, snoop, core link and tag pipe units; svl2_csr, svl2_credit, svl2_quota, svl2_tokens, svl2_repl, svl2_cmo_seq and svl2_io_bridge have no rows yet |
