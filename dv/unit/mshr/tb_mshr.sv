@@ -52,6 +52,8 @@ module tb_mshr #(
   logic [2:0][15:0] pipe_set_i;
   logic [M-1:0] victim_go;
   logic [M-1:0][WbufBits-1:0] victim_wbuf;
+  logic [M-1:0] victim_keep;
+  logic [M-1:0] victim_cmo;
   logic req_done_valid;
   logic [MshrBits-1:0] req_done_mshr;
   logic [C-1:0] req_done_keep;
@@ -160,6 +162,9 @@ module tb_mshr #(
       .wbuf_done_valid_o     (wbuf_done_valid_o),
       .wbuf_done_idx_o       (wbuf_done_idx_o),
       .wbuf_done_dirty_o     (wbuf_done_dirty_o),
+      .victim_keep_o         (victim_keep),
+      .victim_cmo_o          (victim_cmo),
+      .cmo_active_o          (),
       .io_rsp_ok_i           (1'b0),
       .io_base_valid_i       (1'b0),
       .io_base_mshr_i        ('0),
@@ -202,7 +207,9 @@ module tb_mshr #(
       .snp_data_o            (snp_data),
       .wbuf_snp_valid_o      (wbuf_snp_valid_o),
       .wbuf_snp_idx_o        (wbuf_snp_idx_o),
-      .wbuf_snp_data_o       (wbuf_snp_data_o)
+      .wbuf_snp_data_o       (wbuf_snp_data_o),
+      .victim_keep_i         (victim_keep),
+      .victim_cmo_i          (victim_cmo)
   );
 
   // reference model state
