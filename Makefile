@@ -26,10 +26,12 @@ ci:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory lint && \
 	$(MAKE) --no-print-directory -j2 elab && \
-	$(MAKE) --no-print-directory -j4 unit JOBS=2 && \
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=4 || exit 1; \
+	$(MAKE) --no-print-directory -j4 unit JOBS=2 || exit 1; \
 	echo "ci before the top-level tests: $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory test-all JOBS=4
+	$(MAKE) --no-print-directory test-all JOBS=4; status=$$?; \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=4 || status=1; \
+	echo "ci: $$(( $$(date +%s) - start )) s"; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test_summary.log; exit $$status
 
 # both builds' lists run side by side, each into its own log, then one closing line for both
 test-all:
@@ -47,7 +49,7 @@ test-all:
 	  failed=$$((failed + $$(echo "$$line" | cut -d' ' -f3))); \
 	done; \
 	echo "top-level tests: $$(( $$(date +%s) - start )) s"; \
-	echo "$$passed passed, $$failed failed"; exit $$status
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test_summary.log; exit $$status
 
 lint: lint-verilator lint-slang
 

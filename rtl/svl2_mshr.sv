@@ -549,9 +549,11 @@ module svl2_mshr #(
         unique case (phase_q[m])
           PhIdle:  ;
           PhWait: begin
-            // an io write installed without a fill must not overwrite a dirty victim unread
+            // An io write installed without a fill must not overwrite a dirty victim unread. A
+            // maintenance entry's victim is its own line, read only after its snoops are done.
             if ((!need_fill_q[m] || (&beat_q[m])) && (!need_snoop_q[m] || snoop_done_q[m]) &&
-                (!io_base_q[m] || io_base_done_q[m]) && (!l2_dirty_q[m] || vread_issued_q[m])) begin
+                (!io_base_q[m] || io_base_done_q[m]) &&
+                (!l2_dirty_q[m] || vread_issued_q[m] || cmo_q[m])) begin
               phase_q[m] <= PhComplete;
             end
           end

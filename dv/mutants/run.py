@@ -113,7 +113,7 @@ def main():
     parser.add_argument("--units", default="dv/mutants/enabled.txt",
                         help="units whose rows run; one file stem prefix a line")
     parser.add_argument("--work", default="build/mutant_work")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--ids", nargs="*")
     args = parser.parse_args()

@@ -63,8 +63,9 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
 
-The test command is `make ci`. It runs lint, elab, the unit tests and the planted faults in turn,
-then the top-level lists of both builds side by side, and ends with one line that counts both.
+The test command is `make ci`. It runs lint, elab and the unit tests, then the top-level lists of
+both builds side by side, then the planted faults, and ends with the line that counts the
+top-level tests of both builds.
 
 ## Features
 
@@ -98,8 +99,8 @@ then the top-level lists of both builds side by side, and ends with one line tha
 | memory lines per partition, equal weights | within 3% of share | 0.02% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.375 | `make test`, stream_retry_full |
-| full build, standard cells and macros | | 374,624 cells, 240 macros | `make synth` |
-| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -915.5 ps, 2,632 failing endpoints | `make synth` |
+| full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
+| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints (-915.5 ps with the MSHR line RAMs) | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 214,796 cells, 34 macros | `make synth SYN_BUILD=pnr` |
 | pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -598 ps | `make synth SYN_BUILD=pnr` |
 | io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
@@ -110,18 +111,23 @@ then the top-level lists of both builds side by side, and ends with one line tha
 | RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5% | `make coverage` |
 | test plan cover points hit, cpu build | every point | 58 of 63 | `make coverage` |
 
-The full build was synthesized three times with `make synth JOBS=2` or `JOBS=4`. On the tree
-before the storage moves and timing fixes, with `SYNTH_MEMORY_MAX_BITS=8320`, it gave 553,343
-cells, 192 macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the
-write-back buffer lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and
-quota fixes, at the flow's limit of 4,096 bits and before the maintenance and io units were
-merged, it gave the 374,624 cells, 240 macros and -915.5 ps in the table, and the paths below.
-The MSHR line data is back in flops in the tree as it stands (see the known issues).
-The tree as it stands has not been synthesized. The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on the
-tree before those changes and were not repeated. Each synthesis run takes 45 to 50 minutes.
-Layout was run once on svl2_csr alone, on an earlier tree, to check the flow: every net routed,
-no router DRC violation, and setup and hold slack positive at both corners. No other unit has
-been laid out, and the unit-by-unit `make pnr` has not been run.
+The full build was synthesized three times with `make synth JOBS=2` or `JOBS=4`. On the tree before
+the storage moves and timing fixes, with `SYNTH_MEMORY_MAX_BITS=8320`, it gave 553,343 cells, 192
+macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the write-back buffer
+lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and quota fixes, at the
+flow's limit of 4,096 bits and before the maintenance and io units were merged, it gave the 374,624
+cells, 240 macros and -915.5 ps in the table, and the paths below. The MSHR line data is back in
+flops in the tree as it stands (see the known issues). The integrated tree, with maintenance and io
+and with the MSHR line data in flops, was synthesized once with `make synth JOBS=4
+SYNTH_MEMORY_MAX_BITS=8320` before the last review fixes: 564,482 cells, 216 macros and a worst
+slack of -1,071.3 ps with 2,656 failing endpoints in 3,744 s. Its worst paths are the same two
+unbuffered macro nets, into the tag RAM read address from the S1 arbiter (-1,071.3 ps) and from
+s4_valid_q into the data RAM enables (-293.9 ps), and the MSHR units are 180,128 cells of it,
+because of the line data in flops. The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on
+the tree before those changes and were not repeated. Each synthesis run takes 45 to 50 minutes.
+Layout was run once on svl2_csr alone, on an earlier tree, to check the flow: every net routed, no
+router DRC violation, and setup and hold slack positive at both corners. No other unit has been
+laid out, and the unit-by-unit `make pnr` has not been run.
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,
@@ -271,7 +277,7 @@ events it sees.
 | maintenance write-back errors | a write-back answered SLVERR or DECERR while a maintenance operation is BUSY sets its ERROR even when the write-back came from core traffic, because write-back buffers are not tagged by their cause, and BUSY also waits for core write-backs that were pending when the last step ended |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
 | synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is back in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, which the beat-wide line RAMs cannot do yet; `make synth` of the full build therefore needs `SYNTH_MEMORY_MAX_BITS=8320` |
-| timing | `make synth` misses 333 MHz before placement (figures above); the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address or the S4 data command into the data RAM enables; registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
+| timing | `make synth` misses 333 MHz before placement by 1,071 ps on the integrated tree (figures above); the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address or the S4 data command into the data RAM enables; registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
 | area of the pnr build | 214,796 cells, so a whole-block layout is out of reach; `make pnr` lays out the units one by one, but only svl2_csr has been laid out, on an earlier tree |
 | module size | svl2_tagpipe.sv (1,238 lines), svl2_mshr.sv, svl2_io_bridge.sv, svl2_port_link.sv and svl2_mem_wbuf.sv are over the 600 lines of logic past which a module is split |
 | coverage | `make coverage` runs outside CI because it takes about an hour (41 minutes of unit runs and 17 of top-level runs at two jobs), and its figures were measured on the cpu build before the maintenance and io merge; the io build has no coverage run |
@@ -280,3 +286,4 @@ events it sees.
 | formal | `make formal` fails and runs outside CI (35 minutes). The bank invariants are proved to depth 24 only, and abc pdr on them stopped undecided after 1,200 s. Four of the seven corner cases are not reached within depth 24 (a WriteBack completion, a dataless CleanUnique grant, a CleanUnique that loses, a dirty victim write-back). The grant bound of N = 40 cycles stated in the Interface Specification is checked to depth 28 for the first requests only and bank_bound_prove ends undecided, so it is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
 | protocol models | each `make model` run finishes in under a minute, but the protocol runs enable one of CleanUnique, Evict and silent drops each, so a race between two different ones of them is not checked, and neither model includes maintenance operations; the pipe model has no io requests |
 | planted faults | the 30 rows cover the RAM wrappers, SECDED, data, FIFO, arbiter, memory, MSHR, wait pool, snoop, core link and tag pipe units; svl2_csr, svl2_credit, svl2_quota, svl2_tokens, svl2_repl, svl2_cmo_seq and svl2_io_bridge have no rows yet |
+| CI time | `make ci` was not timed end to end on this tree. Its parts, run on a machine shared with other jobs, took about 12 minutes up to the unit tests, 1,485 s for the top-level lists of both builds side by side and about 30 minutes for the planted faults, so the thirty-minute aim is missed. Most of it is the C++ compile of the top-level testbench, where two files of testbench classes take several minutes each |
