@@ -2,8 +2,8 @@
 """Apply each planted fault of the mutant table to a copy of the tree and run its test.
 
 A mutant is killed when its test fails, a testbench watchdog included. A mutant
-whose copy does not build, or whose test runs past the wall-clock limit, is not
-killed. Every mutant uses the same copy path, so ccache reuses the objects of the
+whose text is gone, whose copy does not build, or whose test runs past the
+wall-clock limit, is not killed and fails the run. Every mutant uses the same copy path, so ccache reuses the objects of the
 modules it does not touch.
 """
 
@@ -41,11 +41,14 @@ def read_waivers(path):
 
 
 def apply(row, work):
+    # a row is anchored by its text; the line number only picks among equal lines
     path = work / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    candidates = [number] if lines[number].strip() == row["old"] else [
-        i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    candidates = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(candidates) > 1:
+        candidates = [i for i in candidates if i == int(row["line"]) - 1]
     if len(candidates) != 1:
         return False
     index = candidates[0]
@@ -173,8 +176,8 @@ def main():
     for outcome in outcomes.values():
         counts[outcome] += 1
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
-    # a row that does not build or whose line is gone leaves the table; it is reported here
-    failed = counts["survived"] + counts["timeout"]
+    # a row whose text is gone or whose copy does not build has not been checked, so it fails
+    failed = counts["survived"] + counts["timeout"] + counts["no build"] + counts["gone"]
     print(f"mutants: {counts['killed'] + counts['waived']} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
