@@ -15,6 +15,13 @@ PYTHON ?= python3
 
 export TMPDIR ?= /tmp
 
+# unit, top-level and mutant builds share one compiler cache, keyed on paths below the tree
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+endif
+
 .PHONY: all ci test-all lint lint-verilator lint-slang elab test unit model coverage synth pnr mutants formal clean help
 
 all: lint elab test
