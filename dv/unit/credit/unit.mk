@@ -12,7 +12,7 @@ unit-credit:
 	@mkdir -p $(UNIT_CREDIT_DIR)
 	@for c in $(UNIT_CREDIT_CFGS); do \
 	  name=$${c%%:*}; sel=$${c##*:}; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_credit -Mdir $(UNIT_CREDIT_DIR)/$$name \
 	    $(UNIT_CREDIT_RTL) dv/unit/credit/tb_credit.sv >$(UNIT_CREDIT_DIR)/$$name.build.log 2>&1 \
 	    || { cat $(UNIT_CREDIT_DIR)/$$name.build.log; exit 1; }; \

@@ -1,7 +1,7 @@
 UNIT_DATA_DIR := $(BUILD)/unit/data
 UNIT_DATA_RTL := rtl/svl2_pkg.sv rtl/svl2_fifo.sv rtl/svl2_secded_enc.sv \
   rtl/svl2_secded_dec.sv rtl/svl2_sram_sp.sv rtl/svl2_data.sv
-UNIT_DATA_FLAGS := --binary --timing --assert -Wno-fatal -Idv/unit/data -j $(JOBS)
+UNIT_DATA_FLAGS := --binary --output-groups 0 --timing --assert -Wno-fatal -Idv/unit/data -j $(JOBS)
 UNIT_DATA_CFGS := CfgSmall CfgFull
 
 .PHONY: unit-data

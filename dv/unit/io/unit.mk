@@ -8,7 +8,7 @@ unit-io:
 	@mkdir -p $(UNIT_IO_DIR)
 	@for c in $$(echo $(UNIT_IO_RUNS) | tr ' ' '\n' | cut -d: -f1,2 | sort -u); do \
 	  name=$${c%%:*}; sel=$${c##*:}; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_io -Mdir $(UNIT_IO_DIR)/$$name \
 	    -f rtl/svl2.f dv/unit/io/tb_io.sv >$(UNIT_IO_DIR)/$$name.build.log 2>&1 \
 	    || { cat $(UNIT_IO_DIR)/$$name.build.log; exit 1; }; \

@@ -13,7 +13,7 @@ unit-mem:
 	@mkdir -p $(UNIT_MEM_DIR)
 	@for c in $(UNIT_MEM_CFGS); do \
 	  name=$${c%%:*}; sel=$${c##*:}; \
-	  $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  $(VERILATOR) --binary --output-groups 0 --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	    -GCfgSel=$$sel --top-module tb_mem -Mdir $(UNIT_MEM_DIR)/$$name \
 	    $(UNIT_MEM_RTL) dv/unit/mem/tb_mem.sv >$(UNIT_MEM_DIR)/$$name.build.log 2>&1 \
 	    || { cat $(UNIT_MEM_DIR)/$$name.build.log; exit 1; }; \

@@ -12,7 +12,7 @@ unit-mshr:
 	@mkdir -p $(UNIT_MSHR_DIR)
 	@for c in $(UNIT_MSHR_CFGS); do \
 	  name=$${c%%:*}; sel=$${c##*:}; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_mshr -Mdir $(UNIT_MSHR_DIR)/$$name \
 	    $(UNIT_MSHR_RTL) dv/unit/mshr/tb_mshr.sv >$(UNIT_MSHR_DIR)/$$name.build.log 2>&1 \
 	    || { cat $(UNIT_MSHR_DIR)/$$name.build.log; exit 1; }; \

@@ -11,7 +11,7 @@ UNIT_SRAM_FORM_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 # macros stay separate classes instead of one inlined copy per tile
 UNIT_SRAM_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
   $(if $(shell command -v ccache),OBJCACHE=ccache)
-UNIT_SRAM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -fno-inline \
+UNIT_SRAM_FLAGS := --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -fno-inline \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -j $(UNIT_SRAM_FORM_JOBS)
 
 .PHONY: unit-sram

@@ -12,7 +12,7 @@ unit-tagpipe:
 	@mkdir -p $(UNIT_TAGPIPE_DIR)
 	@for c in $(UNIT_TAGPIPE_CFGS); do \
 	  name=$${c%%:*}; sel=$${c##*:}; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_tagpipe -Mdir $(UNIT_TAGPIPE_DIR)/$$name \
 	    $(UNIT_TAGPIPE_RTL) dv/unit/tagpipe/tb_tagpipe.sv \
 	    >$(UNIT_TAGPIPE_DIR)/$$name.build.log 2>&1 \
