@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -44,21 +45,58 @@ def read_list(path):
     return tests
 
 
+# the opening line of a function of the generated C++
+DEFINITION = re.compile(r"^[A-Za-z].*\{$", re.M)
+INITIAL_OPT = "-O0"
+
+
+def initial_rules(mdir, prefix):
+    """Make rules that build the files holding only initial processes at INITIAL_OPT.
+
+    The test sequences are initial processes that Verilator emits as coroutines it cannot
+    split, and at the default -Os gcc takes minutes on them, while they run once per test.
+    """
+    rules = []
+    for source in sorted(mdir.glob(f"{prefix}_*.cpp")):
+        if source.name.endswith("__Slow.cpp"):
+            continue
+        names = DEFINITION.findall(source.read_text(errors="replace"))
+        if names and all("___eval_initial__" in name.split("(")[0] for name in names):
+            target = source.with_suffix(".o").name
+            # private keeps the precompiled header, a prerequisite, at the default level
+            rules.append(f"{target}: private OPT_FAST = {INITIAL_OPT}\n")
+            rules.append(f"{target}: private VK_PCH_I_FAST = -include {prefix}__pch.h\n")
+    (mdir / "initial_opt.mk").write_text("".join(rules))
+
+
 def build(variant, config, build_dir, rtl_list, jobs, coverage):
     mdir = build_dir / config
+    prefix = "Vsvl2_tb_top"
     extra = [*COVERAGE_FLAGS, *COVERAGE_SOURCES] if coverage else []
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
            "--top-module", "svl2_tb_top", f"-DSVL2_CFG={CONFIGS[variant][config]}",
            "-f", str(rtl_list), "+incdir+dv/tb", *SOURCES, *extra, "--Mdir", str(mdir),
-           "-o", "Vsvl2_tb",
-           "--output-split", "20000", "--output-split-cfuncs", "2000", "-j", str(jobs)]
+           "--prefix", prefix, "-o", "Vsvl2_tb",
+           "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
+           "-j", str(jobs)]
+    # Ungrouped files compile on every job, and a planted fault rebuilds only the files whose
+    # text it changes, the others coming from ccache. Grouped, -j 2 gives two files of about
+    # ten megabytes, each on one core for many minutes.
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
     log = build_dir / f"build_{config}.log"
+    start = time.time()
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            initial_rules(mdir, prefix)
+            handle.flush()
+            result = subprocess.run(["make", "-C", str(mdir), "-f", f"{prefix}.mk", "-f", "initial_opt.mk",
+                                     "-j", str(jobs)], cwd=REPO, env=env, stdout=handle,
+                                    stderr=subprocess.STDOUT)
+        handle.write(f"build of {config}: {time.time() - start:.0f} s\n")
     binary = mdir / "Vsvl2_tb"
     if result.returncode != 0 or not binary.exists():
         return None, log
