@@ -22,7 +22,7 @@ SKIP = re.compile(
 # units of the block; a file belongs to the first prefix it starts with
 UNITS = ["svl2_port", "svl2_tagpipe", "svl2_repl", "svl2_mshr", "svl2_wait_pool", "svl2_snoop",
          "svl2_data", "svl2_secded", "svl2_sram", "svl2_mem", "svl2_csr", "svl2_credit",
-         "svl2_quota", "svl2_tokens"]
+         "svl2_quota", "svl2_tokens", "svl2_cmo_seq", "svl2_io_bridge"]
 GROUPS = {"svl2_repl": "svl2_tagpipe", "svl2_wait_pool": "svl2_mshr", "svl2_secded": "svl2_data",
           "svl2_sram": "svl2_data"}
 
