@@ -67,6 +67,35 @@ The test command is `make ci`. It runs lint, elab and the unit tests, then the t
 both builds side by side, then the planted faults, and ends with the line that counts the
 top-level tests of both builds.
 
+The top-level testbench is built once per configuration, and every test of that configuration
+runs on the one binary. Verilator splits the model into files of about 20,000 statements, and
+they are compiled ungrouped (`--output-groups 0`), so that every make job has work. The test
+sequences are initial processes that Verilator emits as one coroutine of about 100,000 lines,
+which it cannot split. `dv/run_tests.py` compiles the file that holds only initial processes at
+-O0 and the rest of the model at Verilator's -Os. When ccache is installed, make hands it to every
+Verilator build with the tree as its base directory, so that the unit builds, the top-level builds
+and the planted faults share one cache.
+
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the tree in
+`build/mutant_work` and runs the row's test, which has to fail. A row is found by its text, and
+its line number only chooses among equal lines. A row that survives, runs past the time limit,
+no longer finds its text or does not build fails the run. Only a survivor can be waived, by a
+line of `dv/mutants/waivers.tsv` that gives the reason why it is equivalent. A planted fault changes only the generated files of the code it
+touches, so its build takes the other objects from ccache.
+
+| build step, CfgSmall | time |
+|---|---|
+| Verilator, top-level testbench | 22 s of CPU |
+| gcc, the file of initial processes at -Os | more than 850 s of CPU |
+| gcc, the same file at -O0 | 45 s wall-clock, at a load average below 6 |
+
+These figures were taken on a machine shared with other builds, with `/usr/bin/time` and the
+process accounting of Linux. The -Os compile was read at 850 s of CPU before it ended, and took
+4,229 s of wall-clock time under a load average of 20 to 50 on eight cores. `make ci` was started
+once on this tree with an empty ccache under the same load. It had passed lint and elab and was
+still in the unit tests after 88 minutes, when it was stopped, so `make ci` has no end-to-end
+figure on this tree, and none was taken at two or at eight jobs.
+
 ## Features
 
 | feature | state |
