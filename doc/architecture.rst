@@ -317,7 +317,8 @@ are tabulated in the interface specification, section Request outcomes.
        snooped with SnpShared, and a miss fills. The io partition allocates the line.
    * - ``OP_IO_WRITE``
      - Line locked, or a miss with every allowed way pinned
-     - Answer RETRY, also for a credited resend, whose reservation is then released.
+     - Wait as ``OP_REQ`` does, or answer RETRY when no wait entry is free. A credited resend
+       always has its reserved wait entry.
    * - ``OP_IO_WRITE``
      - Whole-line write, hit, no core present
      - Write the line dirty and answer COMP. No MSHR is used.
@@ -358,10 +359,12 @@ exclusive as the other cores left them. For an io read it is ``RSP_IO_DATA`` wit
 an io write, ``OP_FILL`` and ``OP_SNPDONE`` write the MSHR's merged line with dirty set, and the
 grant is COMP with no data.
 
-An io write is never placed in the wait pool, because the pool keeps requests without their
-line. The bridge holds the line until COMP, so a retried write is simply sent again when its
-credit comes. The cost is that an io write to a line that stays locked can take several retry
-rounds, where a read would wait in order.
+An io write waits in the wait pool as a read-class request does, with the same lock, pin and
+admission rules, and a waiter that needs a transaction takes its holder over in the same way.
+The pool keeps the request without its line. The bridge holds the line and strobes in the write's
+slot until COMP, so when the MSHR unit replays the waiter, the pipe marks the pass
+``io_fetch`` and S2 reads the line and strobes of slot ``txn`` from the bridge into S3. The
+read is a register-to-register path from the S2 op through the bridge's slot multiplexer.
 
 MSHRs
 -----
@@ -646,11 +649,14 @@ request per line is in the banks, and the rules for an L1 hold for the bridge.
    * - Ready
      - Waiting to be latched by its bank's request head
    * - Sent
-     - In the bank's request head or in the bank
+     - In the bank's request head or in the bank, waiting in the bank's wait pool included
    * - Retry
      - Answered RETRY, waiting for a CREDIT for its bank and partition
    * - Data
      - Read data has arrived and waits to be returned on R
+
+A write waiting in a bank's wait pool stays Sent, and the bank reads its line and strobes from
+the slot when it replays it.
 
 Reads enter a four-entry AR queue. A splitter walks the head burst one line segment per cycle
 (the run of beats of the burst that falls in one line) and allocates a slot per segment. A WRAP

@@ -258,10 +258,13 @@ their make target.
        MSHR over, so L stays locked. An io write of L is answered RETRY on the lock, and its
        credited resend is answered RETRY again, so its B never comes.
      - Progress
-     - None yet. The wait pool keeps no line data, so an io write cannot wait on a lock. The
-       proposed fix closes the lock as a pinned miss does and replays or credits the io write
-       first when it releases.
-     - None yet
+     - Fixed. An io write that meets a lock or a fully pinned set waits in the wait pool as a
+       core request does, in arrival order, and takes the MSHR over when its turn comes. The
+       pool keeps no line data, so the replay reads the write's line and strobes again from
+       the bridge slot in S2. A credited io write now always has its wait entry, and the
+       assertion ``credited_never_retried_a`` covers io writes.
+     - ``io_write_locked_small`` and ``io_write_locked_full``, and ``credited_never_retried_a``
+       in every test
    * - U4
      - Two io writes with one AWID go to lines A and B. B needs no snoop and is written at S4,
        A waits for a SnpInv to core 1, so a core can see the new B before the new A.

@@ -1577,6 +1577,15 @@ completed as normal accesses with OKAY.
        bytes by strobe and writes the merged line into the L2. It keeps the line locked from the
        recall until the merged data is in the L2, so no core can take the line in between.
 
+An io request meets locks, pinned sets and admission as a core request does. An io write that
+meets a line under a transaction, a line being evicted or a set whose allowed ways are all pinned
+waits in the bank like a core request, and is answered RETRY only when no wait entry is free.
+The slave keeps the write's data, and the bank reads it again when it replays the write. The
+write is replayed in arrival order with the other waiters of its line, and one that needs a
+transaction takes the MSHR over or waits behind a pinned miss under the rules of section Way
+masks and victims, so its wait has the same bound as a core request's. A credited resend of an
+io write, as of any request, is never answered RETRY.
+
 Read data and write responses are returned in order per ID, and responses with different IDs may
 come in any order. Two writes with the same ID to one line take effect in AW order, as the AXI
 ordering model requires for normal memory. Writes with the same ID to different lines may take

@@ -205,7 +205,10 @@ module svl2_fv_bank (
       .io_rsp_ok_o       (),
       .io_rsp_valid_o    (),
       .io_rsp_o          (),
-      .io_rsp_pop_i      (1'b0)
+      .io_rsp_pop_i      (1'b0),
+      .io_fetch_txn_o    (),
+      .io_fetch_line_i   ('0),
+      .io_fetch_strb_i   ('0)
   );
 
   // Two abstract l1s with their port queues. Lines are drawn from six addresses, three per

@@ -100,10 +100,13 @@ module svl2_bank
     output logic           cmo_active_o,
 
     // io
-    output logic          io_rsp_ok_o,
-    output logic          io_rsp_valid_o,
-    output svl2_rsp_msg_t io_rsp_o,
-    input  logic          io_rsp_pop_i
+    output logic                          io_rsp_ok_o,
+    output logic                          io_rsp_valid_o,
+    output svl2_rsp_msg_t                 io_rsp_o,
+    input  logic                          io_rsp_pop_i,
+    output txn_id_t                       io_fetch_txn_o,
+    input  svl2_line_t                    io_fetch_line_i,
+    input  logic          [LineBytes-1:0] io_fetch_strb_i
 );
 
   // tag pipe and mshr unit
@@ -280,7 +283,10 @@ module svl2_bank
       .cmo_rsp_valid_o   (cmo_rsp_valid_o),
       .cmo_rsp_o         (cmo_rsp_o),
       .io_rsp_ok_o       (io_rsp_ok_o),
-      .io_rsp_pop_i      (io_rsp_pop_i)
+      .io_rsp_pop_i      (io_rsp_pop_i),
+      .io_fetch_txn_o    (io_fetch_txn_o),
+      .io_fetch_line_i   (io_fetch_line_i),
+      .io_fetch_strb_i   (io_fetch_strb_i)
   );
 
   svl2_credit #(

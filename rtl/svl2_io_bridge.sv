@@ -48,7 +48,12 @@ module svl2_io_bridge
     input  logic     [Cfg.banks-1:0] req_issue_i,
     input  logic     [Cfg.banks-1:0] rsp_valid_i,
     input  rsp_msg_t [Cfg.banks-1:0] rsp_i,
-    output logic     [Cfg.banks-1:0] rsp_pop_o
+    output logic     [Cfg.banks-1:0] rsp_pop_o,
+
+    // data of a waiting write, read again for its replay
+    input  txn_id_t    [Cfg.banks-1:0]                fetch_txn_i,
+    output svl2_line_t [Cfg.banks-1:0]                fetch_line_o,
+    output logic       [Cfg.banks-1:0][LineBytes-1:0] fetch_strb_o
 );
 
   localparam int unsigned Banks = Cfg.banks;
@@ -677,6 +682,12 @@ module svl2_io_bridge
     end
 
     assign req_valid_o[b] = head_valid_q[b];
+
+    always_comb begin
+      fetch_line_o[b] = '0;
+      fetch_line_o[b].data = slot_data_q[slot_t'(fetch_txn_i[b])].data;
+      fetch_strb_o[b] = slot_strb_q[slot_t'(fetch_txn_i[b])];
+    end
   end
 
   // responses are taken at once

@@ -964,9 +964,6 @@ module svl2_mshr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       io_base_valid_i |-> phase_q[io_base_mshr_i] == PhWait && io_base_q[io_base_mshr_i] &&
       !io_base_done_q[io_base_mshr_i]);
-  io_write_not_taken_over_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && cmd_i.io_write |-> !cmd_i.takeover);
   if (Cfg.io_enable != 0) begin : gen_io_asserts
     io_write_only_from_io_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

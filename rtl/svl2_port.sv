@@ -93,10 +93,13 @@ module svl2_port #(
     output logic [Cfg.banks-1:0][svl2_pkg::MaxGrantIdBits-1:0] bank_ack_entry_o,
 
     // io
-    input  logic                    [Cfg.banks-1:0] bank_io_rsp_ok_i,
-    input  logic                    [Cfg.banks-1:0] bank_io_rsp_valid_i,
-    input  svl2_pkg::svl2_rsp_msg_t [Cfg.banks-1:0] bank_io_rsp_i,
-    output logic                    [Cfg.banks-1:0] bank_io_rsp_pop_o
+    input  logic                    [Cfg.banks-1:0]                          bank_io_rsp_ok_i,
+    input  logic                    [Cfg.banks-1:0]                          bank_io_rsp_valid_i,
+    input  svl2_pkg::svl2_rsp_msg_t [Cfg.banks-1:0]                          bank_io_rsp_i,
+    output logic                    [Cfg.banks-1:0]                          bank_io_rsp_pop_o,
+    input  svl2_pkg::txn_id_t       [Cfg.banks-1:0]                          bank_io_fetch_txn_i,
+    output svl2_pkg::svl2_line_t    [Cfg.banks-1:0]                          bank_io_fetch_line_o,
+    output logic                    [Cfg.banks-1:0][svl2_pkg::LineBytes-1:0] bank_io_fetch_strb_o
 );
 
   import svl2_pkg::*;
@@ -390,7 +393,10 @@ module svl2_port #(
         .req_issue_i    (io_req_issue),
         .rsp_valid_i    (bank_io_rsp_valid_i),
         .rsp_i          (bank_io_rsp_i),
-        .rsp_pop_o      (bank_io_rsp_pop_o)
+        .rsp_pop_o      (bank_io_rsp_pop_o),
+        .fetch_txn_i    (bank_io_fetch_txn_i),
+        .fetch_line_o   (bank_io_fetch_line_o),
+        .fetch_strb_o   (bank_io_fetch_strb_o)
     );
 
     // exclusive accesses complete as normal accesses
@@ -411,6 +417,8 @@ module svl2_port #(
     assign io_req_valid = '0;
     assign io_req = '0;
     assign bank_io_rsp_pop_o = '0;
+    assign bank_io_fetch_line_o = '0;
+    assign bank_io_fetch_strb_o = '0;
 
     logic unused_io;
     assign unused_io = ^{s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i,
@@ -419,7 +427,7 @@ module svl2_port #(
                          s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i,
                          s_axi_arburst_i, s_axi_arlock_i, s_axi_arvalid_i, s_axi_rready_i,
                          port_part_i[Cores], port_weight_i[Cores], io_req_issue,
-                         bank_io_rsp_ok_i, bank_io_rsp_valid_i, bank_io_rsp_i};
+                         bank_io_rsp_ok_i, bank_io_rsp_valid_i, bank_io_rsp_i, bank_io_fetch_txn_i};
   end
 
 `ifndef SYNTHESIS

@@ -109,9 +109,12 @@ module svl2_tagpipe #(
     output logic                     cmo_rsp_valid_o,
     output svl2_pkg::svl2_cmo_rsp_t  cmo_rsp_o,
 
-    // io
-    output logic io_rsp_ok_o,
-    input  logic io_rsp_pop_i
+    // io: response slot, and the data of a waiting io write read back from the bridge in s2
+    output logic                                           io_rsp_ok_o,
+    input  logic                                           io_rsp_pop_i,
+    output svl2_pkg::txn_id_t                              io_fetch_txn_o,
+    input  svl2_pkg::svl2_line_t                           io_fetch_line_i,
+    input  logic                 [svl2_pkg::LineBytes-1:0] io_fetch_strb_i
 );
 
 
@@ -161,6 +164,7 @@ module svl2_tagpipe #(
     // io
     logic                     is_io;
     logic                     io_full;
+    logic                     io_fetch;
   } pipe_op_t;
 
   typedef struct packed {
@@ -334,6 +338,12 @@ module svl2_tagpipe #(
     mshr_cand.replay = mshr_op_i.replay;
     mshr_cand.rsv = mshr_op_i.rsv;
     mshr_cand.credited = (mshr_op_i.kind == OP_REQ) && mshr_op_i.req.credited;
+
+    // a waiting io write is replayed without its data, which s2 reads from the io bridge
+    if (mshr_op_i.kind == OP_REQ && is_io && mshr_op_i.req.op == REQ_IO_WRITE) begin
+      mshr_cand.kind = OP_IO_WRITE;
+      mshr_cand.io_fetch = 1'b1;
+    end
     mshr_cand.is_core = is_core;
     mshr_cand.core = mshr_op_i.req.src[CoreBits-1:0];
     mshr_cand.rsv_grant = mshr_op_i.rsv && is_core;
@@ -629,7 +639,12 @@ module svl2_tagpipe #(
       s2_op_next.req.line = make_line(s2_row.ways[s2_op_q.way].tag, s2_op_q.set);
       s2_hit_next = s2_row.ways[s2_op_q.way].valid;
     end
+    if (s2_op_q.io_fetch) begin
+      s2_op_next.io_full = (io_fetch_strb_i == '1);
+    end
   end
+
+  assign io_fetch_txn_o = s2_op_q.req.txn;
 
   // the way that s3 decides on: the op's own way, else the hit way, else the victim
   always_comb begin
@@ -817,7 +832,7 @@ module svl2_tagpipe #(
       s2_line_q <= s1_line;
     end
     if (s2_valid_q) begin
-      s3_line_q <= s2_line_q;
+      s3_line_q <= s2_op_q.io_fetch ? io_fetch_line_i : s2_line_q;
       s3_row_q  <= s2_row;
     end
     if (s3_valid_q) begin
@@ -832,7 +847,7 @@ module svl2_tagpipe #(
       s2_strb_q <= s1_strb;
     end
     if (s2_valid_q) begin
-      s3_strb_q <= s2_strb_q;
+      s3_strb_q <= s2_op_q.io_fetch ? io_fetch_strb_i : s2_strb_q;
     end
     if (s3_valid_q) begin
       s4_strb_q <= s3_strb_q;
@@ -1021,18 +1036,13 @@ module svl2_tagpipe #(
       adm_s4_o.part = s4_op_q.req.part;
     end
     adm_s3_o = '0;
-    if (s3_valid_q && (s3_op_q.kind == OP_REQ || s3_op_q.kind == OP_CMO) && !s3_op_q.credited &&
+    if (s3_valid_q && (s3_op_q.kind inside {OP_REQ, OP_CMO, OP_IO_WRITE}) && !s3_op_q.credited &&
         !s3_gate) begin
       adm_s3_o.alloc = 1'b1;
       adm_s3_o.wait_entry = !(s3_op_q.fresh && wait_hold_i);
-      adm_s3_o.fill = !s3_hit_q && s3_op_q.kind == OP_REQ;
+      adm_s3_o.fill = !s3_hit_q && (s3_op_q.kind == OP_REQ ||
+          (s3_op_q.kind == OP_IO_WRITE && !s3_op_q.io_full));
       adm_s3_o.part = s3_op_q.req.part;
-    end
-    // an io write never waits, and a whole-line write needs no fill
-    if (s3_valid_q && s3_op_q.kind == OP_IO_WRITE && !s3_op_q.credited && !s3_gate) begin
-      adm_s3_o.alloc = 1'b1;
-      adm_s3_o.fill  = !s3_hit_q && !s3_op_q.io_full;
-      adm_s3_o.part  = s3_op_q.req.part;
     end
   end
 
@@ -1128,8 +1138,7 @@ module svl2_tagpipe #(
       !(s3_holds_set_a && s4_holds_set_a && s3_op_q.set == s4_op_q.set));
   credited_never_retried_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.credited && s4_op_q.kind != OP_IO_WRITE
-      |-> !(s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY));
+      s4_valid_q && s4_op_q.credited |-> !(s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY));
   credit_pass_answered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_op_q.kind == OP_CREDIT |-> s4_dec_q.rsp_valid &&
@@ -1228,9 +1237,12 @@ module svl2_tagpipe #(
   io_takes_no_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid && s1_op.is_io |-> !s1_op.rsv_grant && !s1_op.is_core);
-  io_write_never_waits_a :
+  io_write_never_granted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.kind == OP_IO_WRITE |-> !s4_dec_q.wait_valid && !s4_dec_q.grant);
+      s4_valid_q && s4_op_q.kind == OP_IO_WRITE |-> !s4_dec_q.grant);
+  io_fetch_only_io_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_op_q.io_fetch |-> s2_op_q.kind == OP_IO_WRITE && s2_op_q.is_io);
   io_only_in_io_build_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid |-> (Cfg.io_enable != 0) || !s1_op.is_io);

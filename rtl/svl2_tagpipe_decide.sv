@@ -80,6 +80,15 @@ module svl2_tagpipe_decide #(
 
   import svl2_pkg::*;
 
+  // what a read-class request or an io write does with the lock, the set and the admission
+  typedef enum logic [2:0] {
+    AdmitServe,
+    AdmitStart,
+    AdmitWaitLock,
+    AdmitWaitSet,
+    AdmitRetry
+  } admit_e;
+
   logic [Cfg.cores-1:0] others;
   logic [Cfg.cores-1:0] kept_others;
   logic self_present;
@@ -95,6 +104,24 @@ module svl2_tagpipe_decide #(
   logic io_read;
   logic io_write;
   logic shared_snoop;
+  logic serve;
+  logic start_ok;
+  admit_e admit;
+
+  // A replay that needs a transaction while its holder is closed queues behind the pinned
+  // waiter, as a request that meets the closed lock does.
+  function automatic admit_e admit_of(logic served, logic can_start);
+    if (locked || ((hit_i || victim_ok_i) && !served && replay_i && closed)) begin
+      return wait_free_i ? AdmitWaitLock : AdmitRetry;
+    end else if (served) begin
+      return AdmitServe;
+    end else if (hit_i || victim_ok_i) begin
+      return can_start ? AdmitStart : AdmitRetry;
+    end else if (pin_any_i && wait_free_i) begin
+      return AdmitWaitSet;
+    end
+    return AdmitRetry;
+  endfunction
 
   // direct grant kind from the others that remain present
   function automatic rsp_op_e grant_kind(logic [Cfg.cores-1:0] remaining);
@@ -125,6 +152,14 @@ module svl2_tagpipe_decide #(
   assign hit_needs_snoop = shared_snoop ? (way_excl_i && others != '0) : (others != '0);
   assign wb_from_owner = way_excl_i && (way_pres_i == self_i) && (self_i != '0);
 
+  // a request is served by a hit that needs no snoop, and an io write by a whole-line write of
+  // a line that no core holds; a miss also needs a token, except an io write of a whole line
+  assign serve = (kind_i == OP_IO_WRITE) ? (hit_i && way_pres_i == '0 && io_full_i) :
+      (hit_i && !hit_needs_snoop);
+  assign start_ok = part_ok_i && (replay_i || mshr_free_i) &&
+      (hit_i || token_ok_i || (kind_i == OP_IO_WRITE && io_full_i));
+  assign admit = admit_of(serve, start_ok);
+
   // maintenance: CLEAN works on an owned or dirty line, INV on a held one, CLEAN_INV on either
   assign cmo_inval = (cmo_op_i != CMO_CLEAN);
   always_comb begin
@@ -137,7 +172,6 @@ module svl2_tagpipe_decide #(
 
   always_comb begin
     rsp_op_e kind_of_grant;
-    logic transaction;
 
     rsp_valid_o = 1'b0;
     rsp_op_o = RSP_COMP;
@@ -171,64 +205,17 @@ module svl2_tagpipe_decide #(
     io_install_o = 1'b0;
     io_base_o = 1'b0;
     kind_of_grant = RSP_GRANT_E;
-    transaction = 1'b0;
 
     unique case (kind_i)
       OP_REQ: begin
         replay_done_o = replay_i;
-        if (locked) begin
-          if (wait_free_i) begin
-            wait_valid_o = 1'b1;
-            wait_kind_o  = lock_victim_i ? WAIT_VICTIM : (closed ? WAIT_PINNED : WAIT_LINE);
-          end else begin
-            rsp_valid_o = 1'b1;
-            rsp_op_o = RSP_RETRY;
-          end
-        end else if (hit_i && !hit_needs_snoop) begin
+        if (admit == AdmitServe) begin
           kind_of_grant = grant_kind(others);
           grant_o = 1'b1;
-        end else if (hit_i || victim_ok_i) begin
-          transaction = 1'b1;
-        end else if (pin_any_i && wait_free_i) begin
-          wait_valid_o  = 1'b1;
-          wait_kind_o   = WAIT_PINNED;
-          wait_holder_o = pin_holder_i;
-        end else begin
-          rsp_valid_o = 1'b1;
-          rsp_op_o = RSP_RETRY;
-        end
-
-        // a request-line replay reuses its holder instead of a free mshr, unless the holder has
-        // a pinned waiter, and then it queues behind that waiter; a miss also needs a token
-        if (transaction && replay_i && closed) begin
-          if (wait_free_i) begin
-            wait_valid_o = 1'b1;
-            wait_kind_o  = WAIT_PINNED;
-          end else begin
-            rsp_valid_o = 1'b1;
-            rsp_op_o = RSP_RETRY;
-          end
-        end else if (transaction) begin
-          if (part_ok_i && (replay_i || mshr_free_i) && (hit_i || token_ok_i)) begin
-            alloc_o = !replay_i;
-            takeover_o = replay_i;
-            replay_done_o = 1'b0;
-            needs_snoop_o = hit_i;
-            snoop_targets_o = hit_i ? others : '0;
-            needs_fill_o = !hit_i;
-            victim_valid_o = !hit_i && way_valid_i;
-            occ_dec_o = !hit_i && way_valid_i;
-            if (!hit_i) begin
-              upd_en_o = 1'b1;
-              upd_valid_o = 1'b0;
-              upd_dirty_o = 1'b0;
-              upd_excl_o = 1'b0;
-              upd_pres_o = '0;
-            end
-          end else begin
-            rsp_valid_o = 1'b1;
-            rsp_op_o = RSP_RETRY;
-          end
+        end else if (admit == AdmitStart) begin
+          needs_snoop_o = hit_i;
+          snoop_targets_o = hit_i ? others : '0;
+          needs_fill_o = !hit_i;
         end
       end
 
@@ -358,30 +345,52 @@ module svl2_tagpipe_decide #(
         rsp_op_o = RSP_CREDIT;
       end
 
-      // The wait pool keeps no line data, so an io write that meets a locked line or a set
-      // with every allowed way pinned is retried, even when credited.
+      // a waiting io write keeps its data in the io bridge, and its replay reads it again
       OP_IO_WRITE: begin
-        if (locked) begin
-          rsp_valid_o = 1'b1;
-          rsp_op_o = RSP_RETRY;
-        end else if (hit_i && way_pres_i == '0 && io_full_i) begin
+        replay_done_o = replay_i;
+        if (admit == AdmitServe) begin
           rsp_valid_o = 1'b1;
           rsp_op_o = RSP_COMP;
           data_kind_o = DATA_WRITE;
           upd_en_o = 1'b1;
           upd_dirty_o = 1'b1;
           touch_o = 1'b1;
-        end else if ((hit_i || victim_ok_i) && part_ok_i && mshr_free_i &&
-                     (hit_i || io_full_i || token_ok_i)) begin
-          alloc_o = 1'b1;
+        end else if (admit == AdmitStart) begin
           needs_snoop_o = hit_i && way_pres_i != '0;
           snoop_targets_o = hit_i ? way_pres_i : '0;
           needs_fill_o = !hit_i && !io_full_i;
-          victim_valid_o = !hit_i && way_valid_i;
-          occ_dec_o = !hit_i && way_valid_i;
           io_install_o = !hit_i;
           io_base_o = hit_i && !io_full_i;
           data_kind_o = io_base_o ? DATA_READ : DATA_NONE;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // lock, set and admission outcome of a request or an io write
+    if (kind_i == OP_REQ || kind_i == OP_IO_WRITE) begin
+      unique case (admit)
+        AdmitWaitLock: begin
+          wait_valid_o = 1'b1;
+          wait_kind_o  = lock_victim_i ? WAIT_VICTIM : (closed ? WAIT_PINNED : WAIT_LINE);
+        end
+        AdmitWaitSet: begin
+          wait_valid_o  = 1'b1;
+          wait_kind_o   = WAIT_PINNED;
+          wait_holder_o = pin_holder_i;
+        end
+        AdmitRetry: begin
+          rsp_valid_o = 1'b1;
+          rsp_op_o = RSP_RETRY;
+        end
+        AdmitStart: begin
+          alloc_o = !replay_i;
+          takeover_o = replay_i;
+          replay_done_o = 1'b0;
+          victim_valid_o = !hit_i && way_valid_i;
+          occ_dec_o = !hit_i && way_valid_i;
           if (!hit_i) begin
             upd_en_o = 1'b1;
             upd_valid_o = 1'b0;
@@ -389,15 +398,11 @@ module svl2_tagpipe_decide #(
             upd_excl_o = 1'b0;
             upd_pres_o = '0;
           end
-        end else begin
-          rsp_valid_o = 1'b1;
-          rsp_op_o = RSP_RETRY;
         end
-      end
-
-      default: begin
-      end
-    endcase
+        default: begin
+        end
+      endcase
+    end
 
     // io write completions leave the line dirty and always write the merged line
     if (io_write && (kind_i == OP_FILL || kind_i == OP_SNPDONE)) begin

@@ -177,6 +177,9 @@ module svl2_top
   logic [Cfg.banks-1:0] bank_io_rsp_valid;
   svl2_rsp_msg_t [Cfg.banks-1:0] bank_io_rsp;
   logic [Cfg.banks-1:0] bank_io_rsp_pop;
+  txn_id_t [Cfg.banks-1:0] bank_io_fetch_txn;
+  svl2_line_t [Cfg.banks-1:0] bank_io_fetch_line;
+  logic [Cfg.banks-1:0][LineBytes-1:0] bank_io_fetch_strb;
 
   // banks and memory unit
   logic [Cfg.banks-1:0] rd_req_valid;
@@ -315,7 +318,10 @@ module svl2_top
       .bank_io_rsp_ok_i       (bank_io_rsp_ok),
       .bank_io_rsp_valid_i    (bank_io_rsp_valid),
       .bank_io_rsp_i          (bank_io_rsp),
-      .bank_io_rsp_pop_o      (bank_io_rsp_pop)
+      .bank_io_rsp_pop_o      (bank_io_rsp_pop),
+      .bank_io_fetch_txn_i    (bank_io_fetch_txn),
+      .bank_io_fetch_line_o   (bank_io_fetch_line),
+      .bank_io_fetch_strb_o   (bank_io_fetch_strb)
   );
 
   for (genvar b = 0; b < Cfg.banks; b++) begin : g_bank
@@ -404,7 +410,10 @@ module svl2_top
         .io_rsp_ok_o       (bank_io_rsp_ok[b]),
         .io_rsp_valid_o    (bank_io_rsp_valid[b]),
         .io_rsp_o          (bank_io_rsp[b]),
-        .io_rsp_pop_i      (bank_io_rsp_pop[b])
+        .io_rsp_pop_i      (bank_io_rsp_pop[b]),
+        .io_fetch_txn_o    (bank_io_fetch_txn[b]),
+        .io_fetch_line_i   (bank_io_fetch_line[b]),
+        .io_fetch_strb_i   (bank_io_fetch_strb[b])
     );
   end
 

@@ -503,6 +503,66 @@ task automatic test_io_throughput();
   foreach (resident[i]) add_to_sweep(resident[i]);
 endtask
 
+// cores 0 and 1 take line L from each other with ReadUnique while the io slave writes L, so
+// the io write meets the line's lock and must still end within the io master's watchdog
+task automatic test_io_write_locked();
+  int rounds = arg_int("rounds", 12);
+  int lead = arg_int("lead", 60);
+  int met_busy = 0;
+  int turns = 0;
+  int longest = 0;
+  line_addr_t x = line_at(0, 3, 3100);
+  add_to_sweep(x);
+  for (int r = 0; r < rounds && !abort; r++) begin
+    svl2_tb_io_burst b;
+    svl2_tb_io_burst check;
+    int waited = 0;
+    bit busy_seen = 0;
+    int strb = (r % 2 == 0) ? 100 : 50;
+
+    // both cores keep asking for L once they have lost it
+    for (int k = 0; k < lead + 20000 && !abort; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (!l1[c].busy(x) && l1[c].state_of(x) != L1_M) begin
+          void'(l1[c].store(x, (r + c) % WordsPerLine, random_word()));
+          turns++;
+        end
+      end
+      if (k == lead) begin
+        b = io_master.issue(1, io_id_t'(r % 4), byte_addr(x, 0), 3, 4, AxiBurstIncr, 0, strb);
+        if (b == null) begin
+          model.fail("io write of the contested line refused by the io master");
+          break;
+        end
+      end
+      if (k >= lead) begin
+        busy_seen |= l1[0].busy(x) || l1[1].busy(x);
+        waited++;
+        if (b.done) break;
+      end
+      @(posedge clk);
+    end
+    if (abort) break;
+    if (!b.done) begin
+      model.fail($sformatf("io write of line 0x%09h not complete while cores 0 and 1 take turns",
+                           x));
+      dump_state();
+      abort = 1;
+      break;
+    end
+    if (busy_seen) met_busy++;
+    if (waited > longest) longest = waited;
+
+    // the io read checks the line against the reference model once the cores are quiet
+    wait_quiet(20000);
+    io_issue(check, 0, io_id_t'((r + 1) % 4), byte_addr(x, 0), 3, 4);
+    io_wait(check);
+  end
+  $display("METRIC io_write_locked_longest_cycles %0d no target", longest);
+  report_case("io_write_while_cores_take_turns", met_busy, rounds);
+  report_case("core_read_unique_turns", turns, 1);
+endtask
+
 task automatic run_io_test(string name, output bit found);
   found = 1;
   case (name)
@@ -516,6 +576,7 @@ task automatic run_io_test(string name, output bit found);
     "io_random": test_io_random();
     "io_reset": test_io_reset();
     "io_throughput": test_io_throughput();
+    "io_write_locked": test_io_write_locked();
     default: found = 0;
   endcase
 endtask

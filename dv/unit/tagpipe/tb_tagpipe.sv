@@ -385,7 +385,10 @@ module tb_tagpipe #(
       .adm_s4_o          (adm_s4),
       .adm_s3_o          (adm_s3),
       .io_rsp_ok_o       (),
-      .io_rsp_pop_i      (1'b0)
+      .io_rsp_pop_i      (1'b0),
+      .io_fetch_txn_o    (),
+      .io_fetch_line_i   ('0),
+      .io_fetch_strb_i   ('0)
   );
 
   // address helpers
