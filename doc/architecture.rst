@@ -631,7 +631,11 @@ io bridge
 ---------
 
 In the io build ``svl2_port`` holds ``svl2_io_bridge``, an AXI4 slave of 128-bit beats. The
-bridge works on line slots, ``mshrs`` of them. A slot holds one line request (its line, read or
+bridge works on line slots, ``mshrs`` of them. It keeps the slots, their allocation, the bank
+request heads and the responses, and holds two units. ``svl2_io_read`` splits read bursts into
+line segments and returns their beats on R, and ``svl2_io_write`` keeps the write burst table,
+steers W beats into slots and sends B. Their shared burst type and address functions are in
+``svl2_io_pkg``. A slot holds one line request (its line, read or
 write, the partition of its last RETRY and whether it is a credited resend) and a line buffer
 with byte strobes. A slot is allocated only for a line that no other slot holds, so at most one
 request per line is in the banks, and the rules for an L1 hold for the bridge.

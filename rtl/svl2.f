@@ -1,4 +1,5 @@
 rtl/svl2_pkg.sv
+rtl/svl2_io_pkg.sv
 rtl/svl2_bank.sv
 rtl/svl2_cmo_seq.sv
 rtl/svl2_credit.sv
@@ -6,6 +7,8 @@ rtl/svl2_csr.sv
 rtl/svl2_data.sv
 rtl/svl2_fifo.sv
 rtl/svl2_io_bridge.sv
+rtl/svl2_io_read.sv
+rtl/svl2_io_write.sv
 rtl/svl2_mem.sv
 rtl/svl2_mem_rd.sv
 rtl/svl2_mem_wbuf.sv

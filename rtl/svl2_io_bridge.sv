@@ -1,5 +1,6 @@
 module svl2_io_bridge
   import svl2_pkg::*;
+  import svl2_io_pkg::*;
 #(
     parameter svl2_cfg_t Cfg = CfgFullIo,
     parameter type op_t = svl2_port_op_t,
@@ -60,22 +61,8 @@ module svl2_io_bridge
   localparam int unsigned BankBits = bank_bits(Banks);
   localparam int unsigned Slots = Cfg.mshrs;
   localparam int unsigned SlotBits = idx_bits(Slots);
-  localparam int unsigned RdBursts = 4;
-  localparam int unsigned WrBursts = 4;
-  localparam int unsigned WrBurstBits = idx_bits(WrBursts);
-  localparam int unsigned BeatBytes = IoDataBits / 8;
-  localparam int unsigned LaneBits = $clog2(BeatBytes);
-  localparam int unsigned QuarterBits = LineOffsetBits - LaneBits;
-  localparam int unsigned SegBits = LineOffsetBits + 1;
-  localparam int unsigned LeftBits = 9;
-  localparam int unsigned MaxSize = $clog2(BeatBytes);
-  localparam logic [1:0] BurstWrap = 2'b10;
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlvErr = 2'b10;
 
   typedef logic [SlotBits-1:0] slot_t;
-  typedef logic [MaxPaBits-1:0] addr_t;
-  typedef logic [LineOffsetBits-1:0] offset_t;
 
   typedef enum logic [2:0] {
     SlotFree,
@@ -86,81 +73,8 @@ module svl2_io_bridge
     SlotData
   } slot_state_e;
 
-  // burst as accepted on AR or AW; wrap_mask is the wrap length minus one
-  typedef struct packed {
-    logic [IoAxiIdBits-1:0] id;
-    addr_t                  addr;
-    logic [7:0]             len;
-    logic [2:0]             size;
-    logic                   wrap;
-    logic [7:0]             wrap_mask;
-  } burst_t;
-
-  // one line's run of read beats, in burst order; keep holds the slot for a later segment
-  typedef struct packed {
-    slot_t              slot;
-    offset_t            offset;
-    logic [SegBits-1:0] beats;
-    logic               keep;
-    logic               last;
-  } segment_t;
-
-  typedef struct packed {
-    logic [IoAxiIdBits-1:0] id;
-    logic [IoDataBits-1:0]  data;
-    logic [1:0]             resp;
-    logic                   last;
-  } rbeat_t;
-
-  function automatic burst_t make_burst(logic [IoAxiIdBits-1:0] id, addr_t addr, logic [7:0] len,
-                                        logic [2:0] size, logic [1:0] burst);
-    burst_t b;
-    b.id = id;
-    b.addr = addr;
-    b.len = len;
-    b.size = (size > 3'(MaxSize)) ? 3'(MaxSize) : size;
-    b.wrap = (burst == BurstWrap);
-    b.wrap_mask = 8'((({1'b0, len} + 9'd1) << b.size) - 9'd1);
-    return b;
-  endfunction
-
-  function automatic logic [7:0] size_mask(logic [2:0] size);
-    return 8'((9'd1 << size) - 9'd1);
-  endfunction
-
-  // address of the next beat, within the 4 KiB page that an axi burst never leaves
-  function automatic addr_t next_beat(addr_t addr, logic [2:0] size, logic wrap,
-                                      logic [7:0] wrap_mask);
-    logic [11:0] aligned;
-    logic [11:0] step;
-    addr_t next;
-    aligned = addr[11:0] & ~12'(size_mask(size));
-    step = aligned + (12'd1 << size);
-    next = {addr[MaxPaBits-1:12], step};
-    if (wrap) begin
-      next = addr;
-      next[7:0] = (addr[7:0] & ~wrap_mask) | (step[7:0] & wrap_mask);
-    end
-    return next;
-  endfunction
-
-  function automatic logic [BeatBytes-1:0] beat_lanes(logic [LaneBits-1:0] first, logic [2:0] size);
-    logic [ LaneBits-1:0] base;
-    logic [BeatBytes-1:0] lanes;
-    base = first & ~LaneBits'(size_mask(size));
-    for (int unsigned k = 0; k < BeatBytes; k++) begin
-      lanes[k] = (LaneBits'(k) >= first) && ((k - 32'(base)) < (32'd1 << size));
-    end
-    return lanes;
-  endfunction
-
   // the bank is the low line address bit
   /* verilator lint_off UNUSEDSIGNAL */
-  // a wrap of more than one line that starts inside a line comes back to that line at its end
-  function automatic logic revisits(burst_t burst);
-    return burst.wrap && burst.wrap_mask >= 8'(LineBytes) && burst.addr[5:0] != '0;
-  endfunction
-
   function automatic logic [BankBits-1:0] bank_of(line_addr_t line);
     return (Banks > 1) ? BankBits'(line) : '0;
   endfunction
@@ -172,7 +86,6 @@ module svl2_io_bridge
   logic [Slots-1:0] slot_credited_q;
   line_addr_t [Slots-1:0] slot_line_q;
   part_id_t [Slots-1:0] slot_part_q;
-  logic [Slots-1:0][WrBurstBits-1:0] slot_burst_q;
   svl2_line_t [Slots-1:0] slot_data_q;
   logic [Slots-1:0][LineBytes-1:0] slot_strb_q;
 
@@ -227,397 +140,97 @@ module svl2_io_bridge
   // A burst that comes back to its first line holds that slot while it waits for its other
   // lines, so two such bursts, one read and one write, could each wait for a line the other
   // holds. Only one of them holds a first slot at a time; the other starts when it has done.
-  logic   rd_first_revisit;
-  logic   wr_first_revisit;
-  logic   rd_revisit_hold;
-  logic   wr_revisit_hold;
+  logic  rd_revisit_hold;
+  logic  wr_revisit_hold;
 
-  // read bursts waiting to be split
-  burst_t ar_burst;
-  burst_t split_burst;
-  logic   ar_empty;
-  logic   ar_full;
-  logic   ar_pop;
+  // read bursts: address split and data return
+  logic  rd_reuse;
+  slot_t rd_reuse_slot;
+  slot_t ret_slot;
+  logic  ret_release;
 
-  assign ar_burst = make_burst(
-      s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i
-  );
-  assign s_axi_arready_o = init_done_i && !ar_full;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  svl2_fifo #(
-      .data_t(burst_t),
-      .Depth (RdBursts)
-  ) u_ar_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (s_axi_arvalid_i && s_axi_arready_o),
-      .data_i (ar_burst),
-      .pop_i  (ar_pop),
-      .data_o (split_burst),
-      .empty_o(ar_empty),
-      .full_o (ar_full),
-      .count_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // read splitter, one line per cycle
-  logic split_active_q;
-  addr_t split_addr_q;
-  logic [LeftBits-1:0] split_left_q;
-  addr_t split_addr;
-  logic [LeftBits-1:0] split_left;
-  logic [SegBits-1:0] to_line_end;
-  logic [SegBits-1:0] seg_beats;
-  logic seg_last;
-  addr_t seg_next;
-  logic [1:0] seg_step;
-  logic [LineOffsetBits-1:0] split_aligned;
-  logic ret_full;
-  logic order_full;
-  segment_t order_in;
-  slot_t split_first_q;
-  logic split_back;
-  logic rd_reuse;
-  logic split_step;
-
-  assign split_addr = split_active_q ? split_addr_q : split_burst.addr;
-  assign split_left = split_active_q ? split_left_q : LeftBits'({1'b0, split_burst.len} + 9'd1);
-  assign split_aligned = split_addr[5:0] & ~size_mask(split_burst.size) [5:0];
-  assign to_line_end = (SegBits'(LineBytes) - SegBits'(split_aligned)) >> split_burst.size;
-
-  always_comb begin
-    // a wrap of one line or less stays in its line
-    if ((split_burst.wrap && split_burst.wrap_mask < 8'(LineBytes)) ||
-        (split_left <= LeftBits'(to_line_end))) begin
-      seg_beats = SegBits'(split_left);
-      seg_last  = 1'b1;
-    end else begin
-      seg_beats = to_line_end;
-      seg_last  = 1'b0;
-    end
-    seg_step = split_addr[7:6] + 2'd1;
-    seg_next = {split_addr[MaxPaBits-1:6] + 1'b1, 6'b0};
-    if (split_burst.wrap) begin
-      seg_next = split_addr;
-      seg_next[7:0] = (split_addr[7:0] & ~split_burst.wrap_mask) |
-          ({seg_step, 6'b0} & split_burst.wrap_mask);
-    end
-  end
-
-  // the last segment of a burst that comes back to its first line reads the first slot again,
-  // so the line's bytes all come from one read
-  assign split_back = split_active_q && revisits(
-      split_burst
-  ) && (split_addr[MaxPaBits-1:LineOffsetBits] == split_burst.addr[MaxPaBits-1:LineOffsetBits]);
-  assign rd_reuse = !ar_empty && split_back && !order_full;
-  assign rd_alloc_want = !ar_empty && !split_back && (split_active_q || !ret_full) && !order_full &&
-      !(rd_first_revisit && wr_revisit_hold);
-  assign rd_alloc_line = split_addr[MaxPaBits-1:LineOffsetBits];
-  assign split_step = rd_alloc || rd_reuse;
-  assign ar_pop = split_step && seg_last;
-  assign rd_first_revisit = !split_active_q && revisits(split_burst);
-  assign rd_revisit_hold = split_active_q && revisits(split_burst);
-  assign order_in.slot = rd_reuse ? split_first_q : free_slot;
-  assign order_in.offset = split_addr[5:0];
-  assign order_in.beats = seg_beats;
-  assign order_in.keep = !split_active_q && revisits(split_burst);
-  assign order_in.last = seg_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_active_q <= 1'b0;
-      split_addr_q   <= '0;
-      split_left_q   <= '0;
-      split_first_q  <= '0;
-    end else if (split_step) begin
-      split_active_q <= !seg_last;
-      split_addr_q   <= seg_next;
-      split_left_q   <= split_left - LeftBits'(seg_beats);
-      if (!split_active_q) begin
-        split_first_q <= free_slot;
-      end
-    end
-  end
-
-  // bursts being returned, and their lines in order; the returner needs no address or length
-  /* verilator lint_off UNUSEDSIGNAL */
-  burst_t ret_burst;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic ret_empty;
-  logic ret_pop;
-  segment_t order_head;
-  logic order_empty;
-  logic order_pop;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  svl2_fifo #(
-      .data_t(burst_t),
-      .Depth (RdBursts)
-  ) u_ret_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_alloc && !split_active_q),
-      .data_i (split_burst),
-      .pop_i  (ret_pop),
-      .data_o (ret_burst),
-      .empty_o(ret_empty),
-      .full_o (ret_full),
-      .count_o()
+  svl2_io_read #(
+      .Cfg(Cfg)
+  ) u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .alloc_want_o   (rd_alloc_want),
+      .alloc_line_o   (rd_alloc_line),
+      .alloc_i        (rd_alloc),
+      .free_slot_i    (free_slot),
+      .revisit_hold_o (rd_revisit_hold),
+      .write_hold_i   (wr_revisit_hold),
+      .reuse_o        (rd_reuse),
+      .reuse_slot_o   (rd_reuse_slot),
+      .ret_slot_o     (ret_slot),
+      .ret_ready_i    (slot_state_q[ret_slot] == SlotData),
+      .ret_line_i     (slot_data_q[ret_slot]),
+      .release_o      (ret_release)
   );
 
-  svl2_fifo #(
-      .data_t(segment_t),
-      .Depth (Slots)
-  ) u_order_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (split_step),
-      .data_i (order_in),
-      .pop_i  (order_pop),
-      .data_o (order_head),
-      .empty_o(order_empty),
-      .full_o (order_full),
-      .count_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // read data returner, one beat per cycle into the r stage
-  logic ret_started_q;
-  offset_t ret_offset_q;
-  logic [SegBits-1:0] ret_left_q;
-  offset_t ret_offset;
-  logic [SegBits-1:0] ret_left;
-  logic ret_go;
-  logic ret_seg_end;
-  // a segment stays within its line
-  /* verilator lint_off UNUSEDSIGNAL */
-  addr_t ret_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BeatBytes-1:0] ret_lanes;
-  logic [QuarterBits-1:0] ret_quarter;
-  svl2_line_t ret_line;
-  logic ret_poisoned;
-  rbeat_t rbeat_in;
-  rbeat_t rbeat_out;
-  logic r_full;
-  logic r_empty;
-
-  assign ret_offset = ret_started_q ? ret_offset_q : order_head.offset;
-  assign ret_left = ret_started_q ? ret_left_q : order_head.beats;
-  assign ret_go = !order_empty && !ret_empty && !r_full &&
-      (slot_state_q[order_head.slot] == SlotData);
-  assign ret_seg_end = (ret_left == SegBits'(1));
-  assign ret_next = next_beat(
-      addr_t'(ret_offset), ret_burst.size, ret_burst.wrap, ret_burst.wrap_mask
-  );
-  assign ret_lanes = beat_lanes(ret_offset[LaneBits-1:0], ret_burst.size);
-  assign ret_quarter = ret_offset[LineOffsetBits-1:LaneBits];
-  assign ret_line = slot_data_q[order_head.slot];
-  assign order_pop = ret_go && ret_seg_end;
-  assign ret_pop = order_pop && order_head.last;
-
-  // a beat is an error when a word that holds one of its bytes is poisoned
-  always_comb begin
-    ret_poisoned = 1'b0;
-    for (int unsigned k = 0; k < BeatBytes; k++) begin
-      if (ret_lanes[k] && ret_line.poison[{ret_quarter, k[LaneBits-1]}]) begin
-        ret_poisoned = 1'b1;
-      end
-    end
-  end
-
-  assign rbeat_in.id   = ret_burst.id;
-  assign rbeat_in.data = ret_line.data[ret_quarter*IoDataBits+:IoDataBits];
-  assign rbeat_in.resp = ret_poisoned ? RespSlvErr : RespOkay;
-  assign rbeat_in.last = ret_seg_end && order_head.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ret_started_q <= 1'b0;
-      ret_offset_q <= '0;
-      ret_left_q <= '0;
-    end else if (ret_go) begin
-      ret_started_q <= !ret_seg_end;
-      ret_offset_q <= ret_next[5:0];
-      ret_left_q <= ret_left - 1'b1;
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  svl2_fifo #(
-      .data_t(rbeat_t),
-      .Depth (2)
-  ) u_r_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (ret_go),
-      .data_i (rbeat_in),
-      .pop_i  (s_axi_rvalid_o && s_axi_rready_i),
-      .data_o (rbeat_out),
-      .empty_o(r_empty),
-      .full_o (r_full),
-      .count_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign s_axi_rvalid_o = !r_empty;
-  assign s_axi_rid_o = rbeat_out.id;
-  assign s_axi_rdata_o = rbeat_out.data;
-  assign s_axi_rresp_o = rbeat_out.resp;
-  assign s_axi_rlast_o = rbeat_out.last;
-
-  // write bursts: aw at the tail, w walks them, b leaves from the head
-  burst_t [WrBursts-1:0] wb_burst_q;
-  logic [WrBursts-1:0] wb_valid_q;
-  logic [WrBursts-1:0] wb_last_q;
-  logic [WrBursts-1:0][LeftBits-1:0] wb_issued_q;
-  logic [WrBursts-1:0][LeftBits-1:0] wb_done_q;
-  logic [WrBurstBits-1:0] wb_tail_q;
-  logic [WrBurstBits-1:0] wb_w_q;
-  logic [WrBurstBits-1:0] wb_head_q;
-  logic aw_take;
-  logic b_ready;
-  logic b_take;
-
-  function automatic logic [WrBurstBits-1:0] wb_next(logic [WrBurstBits-1:0] ptr);
-    return (ptr == WrBurstBits'(WrBursts - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  assign s_axi_awready_o = init_done_i && !wb_valid_q[wb_tail_q];
-  assign aw_take = s_axi_awvalid_i && s_axi_awready_o;
-  assign b_ready = wb_valid_q[wb_head_q] && wb_last_q[wb_head_q] &&
-      (wb_done_q[wb_head_q] == wb_issued_q[wb_head_q]);
-  assign s_axi_bvalid_o = b_ready;
-  assign s_axi_bid_o = wb_burst_q[wb_head_q].id;
-  assign s_axi_bresp_o = RespOkay;
-  assign b_take = b_ready && s_axi_bready_i;
-
-  // w beats into the open line segment; the walk needs no id or length
-  /* verilator lint_off UNUSEDSIGNAL */
-  burst_t w_burst;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic w_started_q;
-  addr_t w_addr_q;
-  addr_t w_addr;
-  addr_t w_next;
-  logic w_seg_open_q;
-  slot_t w_seg_slot_q;
-  logic w_have_burst;
-  logic w_need_slot;
-  logic w_back;
-  logic w_park;
-  logic w_park_valid_q;
-  slot_t w_park_slot_q;
-  logic w_take;
-  logic w_seg_close;
+  // write bursts: w beats into slots and b responses
+  logic w_beat;
   slot_t w_slot;
-  logic [BeatBytes-1:0] w_strb;
   logic [QuarterBits-1:0] w_quarter;
-
-  assign w_burst = wb_burst_q[wb_w_q];
-  assign w_have_burst = wb_valid_q[wb_w_q] && !wb_last_q[wb_w_q];
-  assign w_addr = w_started_q ? w_addr_q : w_burst.addr;
-  assign w_next = next_beat(w_addr, w_burst.size, w_burst.wrap, w_burst.wrap_mask);
-  assign w_back = w_park_valid_q &&
-      (w_addr[MaxPaBits-1:LineOffsetBits] == w_burst.addr[MaxPaBits-1:LineOffsetBits]);
-  assign w_need_slot = !w_seg_open_q && !w_back;
-  assign wr_first_revisit = w_have_burst && !w_started_q && revisits(w_burst);
-  assign wr_revisit_hold = w_have_burst && w_started_q && revisits(w_burst);
-  assign wr_alloc_want = init_done_i && w_have_burst && s_axi_wvalid_i && w_need_slot &&
-      !(wr_first_revisit && rd_revisit_hold);
-  assign wr_alloc_line = w_addr[MaxPaBits-1:LineOffsetBits];
-  assign s_axi_wready_o = init_done_i && w_have_burst && (!w_need_slot || wr_alloc);
-  assign w_take = s_axi_wvalid_i && s_axi_wready_o;
-  assign w_slot = w_seg_open_q ? w_seg_slot_q : (w_back ? w_park_slot_q : free_slot);
-  assign w_seg_close = w_take && (s_axi_wlast_i ||
-      (w_next[MaxPaBits-1:LineOffsetBits] != w_addr[MaxPaBits-1:LineOffsetBits]));
-
-  // the first line of a burst that comes back to it stays in Collect until the burst ends, so
-  // the line is written by one request
-  assign w_park = w_seg_close && !s_axi_wlast_i && revisits(
-      w_burst
-  ) && (w_addr[MaxPaBits-1:LineOffsetBits] == w_burst.addr[MaxPaBits-1:LineOffsetBits]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_park_valid_q <= 1'b0;
-      w_park_slot_q  <= '0;
-    end else if (w_park) begin
-      w_park_valid_q <= 1'b1;
-      w_park_slot_q  <= w_slot;
-    end else if (w_take && w_back && !w_seg_open_q) begin
-      w_park_valid_q <= 1'b0;
-    end
-  end
-  assign w_strb = s_axi_wstrb_i & beat_lanes(w_addr[LaneBits-1:0], w_burst.size);
-  assign w_quarter = w_addr[LineOffsetBits-1:LaneBits];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_started_q <= 1'b0;
-      w_addr_q <= '0;
-      w_seg_open_q <= 1'b0;
-      w_seg_slot_q <= '0;
-    end else if (w_take) begin
-      w_started_q <= !s_axi_wlast_i;
-      w_addr_q <= w_next;
-      w_seg_open_q <= !w_seg_close;
-      w_seg_slot_q <= w_slot;
-    end
-  end
-
-  // write burst table
-  logic  [Banks-1:0] comp_valid;
+  logic [BeatBytes-1:0] w_strb;
+  logic w_line_ready;
+  logic w_park_valid;
+  slot_t w_park_slot;
+  logic [Banks-1:0] comp_valid;
   slot_t [Banks-1:0] comp_slot;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= '0;
-      wb_last_q <= '0;
-      wb_issued_q <= '0;
-      wb_done_q <= '0;
-      wb_tail_q <= '0;
-      wb_w_q <= '0;
-      wb_head_q <= '0;
-    end else begin
-      if (aw_take) begin
-        wb_valid_q[wb_tail_q] <= 1'b1;
-        wb_last_q[wb_tail_q] <= 1'b0;
-        wb_issued_q[wb_tail_q] <= '0;
-        wb_done_q[wb_tail_q] <= '0;
-        wb_tail_q <= wb_next(wb_tail_q);
-      end
-      if (wr_alloc) begin
-        wb_issued_q[wb_w_q] <= wb_issued_q[wb_w_q] + 1'b1;
-      end
-      if (w_take && s_axi_wlast_i) begin
-        wb_last_q[wb_w_q] <= 1'b1;
-        wb_w_q <= wb_next(wb_w_q);
-      end
-      for (int unsigned i = 0; i < WrBursts; i++) begin
-        logic [1:0] done;
-        done = '0;
-        for (int unsigned b = 0; b < Banks; b++) begin
-          done += 2'(comp_valid[b] && slot_burst_q[comp_slot[b]] == WrBurstBits'(i));
-        end
-        if (done != '0) begin
-          wb_done_q[i] <= wb_done_q[i] + LeftBits'(done);
-        end
-      end
-      if (b_take) begin
-        wb_valid_q[wb_head_q] <= 1'b0;
-        wb_head_q <= wb_next(wb_head_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      wb_burst_q[wb_tail_q] <=
-          make_burst(s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i);
-    end
-  end
+  svl2_io_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_i),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .alloc_want_o   (wr_alloc_want),
+      .alloc_line_o   (wr_alloc_line),
+      .alloc_i        (wr_alloc),
+      .free_slot_i    (free_slot),
+      .revisit_hold_o (wr_revisit_hold),
+      .read_hold_i    (rd_revisit_hold),
+      .park_valid_o   (w_park_valid),
+      .park_slot_o    (w_park_slot),
+      .beat_o         (w_beat),
+      .beat_slot_o    (w_slot),
+      .beat_quarter_o (w_quarter),
+      .beat_strb_o    (w_strb),
+      .line_ready_o   (w_line_ready),
+      .comp_valid_i   (comp_valid),
+      .comp_slot_i    (comp_slot)
+  );
 
   // bank heads: a ready slot is latched per bank and held until the bank takes it
   logic [Banks-1:0] head_valid_q;
@@ -723,7 +336,6 @@ module svl2_io_bridge
       slot_credited_q <= '0;
       slot_line_q <= '0;
       slot_part_q <= '0;
-      slot_burst_q <= '0;
     end else begin
       if (rd_alloc) begin
         slot_state_q[free_slot] <= SlotReady;
@@ -736,9 +348,8 @@ module svl2_io_bridge
         slot_write_q[free_slot] <= 1'b1;
         slot_credited_q[free_slot] <= 1'b0;
         slot_line_q[free_slot] <= wr_alloc_line;
-        slot_burst_q[free_slot] <= wb_w_q;
       end
-      if (w_seg_close && !w_park) begin
+      if (w_line_ready) begin
         slot_state_q[w_slot] <= SlotReady;
       end
       for (int unsigned b = 0; b < Banks; b++) begin
@@ -761,8 +372,8 @@ module svl2_io_bridge
           endcase
         end
       end
-      if (order_pop && !order_head.keep) begin
-        slot_state_q[order_head.slot] <= SlotFree;
+      if (ret_release) begin
+        slot_state_q[ret_slot] <= SlotFree;
       end
     end
   end
@@ -772,7 +383,7 @@ module svl2_io_bridge
     if (wr_alloc) begin
       slot_strb_q[free_slot] <= '0;
     end
-    if (w_take) begin
+    if (w_beat) begin
       for (int unsigned k = 0; k < BeatBytes; k++) begin
         if (w_strb[k]) begin
           slot_data_q[w_slot].data[(w_quarter*BeatBytes+k)*8+:8] <= s_axi_wdata_i[8*k+:8];
@@ -788,33 +399,6 @@ module svl2_io_bridge
   end
 
 `ifndef SYNTHESIS
-  // axi handshakes hold until taken
-  aw_stable_a :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axi_awvalid_i && !s_axi_awready_o |=> s_axi_awvalid_i && $stable(
-      {s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i}
-  ));
-  ar_stable_a :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axi_arvalid_i && !s_axi_arready_o |=> s_axi_arvalid_i && $stable(
-      {s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i}
-  ));
-  w_stable_a :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axi_wvalid_i && !s_axi_wready_o |=> s_axi_wvalid_i && $stable(
-      {s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i}
-  ));
-  r_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axi_rvalid_o && !s_axi_rready_i |=> s_axi_rvalid_o && $stable(
-      {s_axi_rid_o, s_axi_rdata_o, s_axi_rresp_o, s_axi_rlast_o}
-  ));
-  b_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable(
-      {s_axi_bid_o, s_axi_bresp_o}
-  ));
-
   // one request per line in flight
   logic line_twice;
   always_comb begin
@@ -830,10 +414,10 @@ module svl2_io_bridge
   end
   revisit_read_slot_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_reuse |-> slot_state_q[split_first_q] != SlotFree);
+      rd_reuse |-> slot_state_q[rd_reuse_slot] != SlotFree);
   revisit_write_slot_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_park_valid_q |-> slot_state_q[w_park_slot_q] == SlotCollect);
+      w_park_valid |-> slot_state_q[w_park_slot] == SlotCollect);
   one_slot_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_twice);
   one_revisit_hold_a :
@@ -868,12 +452,6 @@ module svl2_io_bridge
     ));
   end
 
-  // the r stage returns each burst's beats in order with rlast on its last beat only
-  read_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_go |-> !ret_empty && !order_empty);
-  write_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_valid_q[wb_head_q] |-> wb_done_q[wb_head_q] <= wb_issued_q[wb_head_q]);
   no_ready_in_reset_walk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !init_done_i |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o);
