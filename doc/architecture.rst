@@ -519,7 +519,7 @@ BREADY stay high once the unit is out of reset.
 
 Its write side holds ``wbufs`` write-back buffers per bank. A buffer is granted to an MSHR that
 asks for one if a pending-write entry is free, and the line enters the pending-write table in the
-next cycle. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data winning.
+next cycle, marked when a maintenance entry asked. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data winning.
 The lines are kept in a 1R1W RAM per bank with one row per buffer, which takes one line per cycle.
 The bank never writes both kinds in one cycle, because the port holds every dirty snoop response
 while the data unit announces a victim line for the next cycle. Each W beat reads its buffer's row,
@@ -569,11 +569,22 @@ maintenance step or still owes its write-back buffer report.
 
 The operation ends in two phases. When every walker is done, no step is open or offered, no
 response is in flight and neither bank is active, the sequencer copies the valid bits of both
-pending-write tables of ``svl2_mem``. It then clears each copied bit once that entry has been
-empty for a cycle, and drops BUSY and sets DONE when none is left. Every maintenance write-back
-enters its pending-write entry before its MSHR reports the buffer done, so the copy holds all
-of them that have not yet had their B response, and the wait is bounded by the write-backs
-pending at that moment. A write response with an error while BUSY sets ERROR.
+pending-write tables of ``svl2_mem`` and each bank's ``cmo_victim_wb``, the MSHRs that hold a
+victim lock on a line that needs a write-back buffer. A step that meets such a victim, by address
+or by way, finds the line invalid and answers COMP, while its write-back may still wait for a
+buffer and a pending-write entry. While any copied MSHR still holds its victim lock, the sequencer
+copies the pending-write valid bits again in every cycle. An MSHR releases the lock only after its
+buffer was granted, which is also when the line enters the pending-write table, so the last copy
+holds the entry. The sequencer then clears each copied bit once that entry has been empty for a
+cycle, and drops BUSY and sets DONE when none is left. Every maintenance write-back enters its
+pending-write entry before its MSHR reports the buffer done, so the copy holds all of them that
+have not yet had their B response, and the wait is bounded by the write-backs pending at that
+moment.
+
+Each pending-write entry records whether a maintenance entry asked for its buffer. A B response
+with SLVERR or DECERR on such an entry raises ``wr_resp_err`` to the sequencer, which sets ERROR
+while BUSY. An error on a write-back of core traffic goes only to the error status as WB_RESP,
+also when the operation waits for it.
 
 Maintenance steps in the bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

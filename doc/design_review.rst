@@ -287,20 +287,25 @@ their make target.
        and if the maintenance flow freed m0 without replaying the rest of the request-line list,
        core 3's request would never be answered.
      - Lost request, if confirmed
-     - None yet. Reading the MSHR unit, a maintenance entry passes through the replay phase
-       after its victim lock releases, which replays the request-line list, but no directed
-       test confirms it.
-     - None yet
+     - Not a fault. A maintenance entry passes through the replay phase after its victim lock
+       releases, which replays the rest of the request-line list, and core 3 reads core 0's data
+       from memory after the step's write-back.
+     - ``cmo_takeover_small``, with the snoops of cores 1 and 2 held until the step and the read
+       wait on m0
    * - U7
      - The pending-write table of bank 0 is full, and core 1's miss evicts dirty line L, whose
        way is written invalid while its MSHR waits for a write-back buffer. A CLEAN by address
        of L misses in the tag and is answered at once, and the operation ends after copying the
        pending-write entries, which do not yet hold L, so DONE is set while memory holds the
-       old L. A CLEAN of everything has the same hole for a way whose victim is still leaving.
+       old L. A step by set and way on that way and an ALL operation have the same hole.
      - Data corruption (stale memory after DONE)
-     - None yet. The proposed fix makes the end of an operation also wait for every MSHR that
-       held a dirty victim lock when the last step ended.
-     - None yet
+     - At the end of an operation the sequencer also copies each bank's MSHRs that hold a victim
+       lock on a line needing a write-back buffer, and copies the pending-write table again
+       until all of them have released their locks. A released victim already holds its
+       pending-write entry, so DONE waits for its B response.
+     - ``cmo_evicting_addr_small``, ``cmo_evicting_set_way_small``, ``cmo_evicting_all_small``
+       and ``cmo_evicting_clean_inv_all_small``, not yet run to completion with or without the
+       fix
    * - U8
      - The grant bound of N = 40 cycles depends on a write-back's B response, because a read of
        a line whose write-back is pending waits for that B, and the assumptions did not limit B.

@@ -1346,16 +1346,20 @@ maintenance write-back takes a token from the partition that allocated the line.
 CMO_STATUS shows BUSY from the write of CMO_CTRL until every step has finished and every
 write-back it caused has its B response, and then DONE. The block ends an operation when every
 step is answered and no MSHR works for it, and then waits for the B response of every write-back
-that is pending in either bank at that moment. This covers all write-backs of the operation and
-may include write-backs of core traffic that were pending at the same time. DONE and ERROR stay
-set until they are written with 1 or, for DONE, until the next command is accepted.
+that is pending in either bank at that moment. A step finds a line whose eviction has started
+invalid and does nothing to it. When such a line is dirty or exclusive and still waits for a
+write-back buffer as the operation ends, the block waits until that write-back is pending and
+then for its B response as well. This covers all write-backs of the operation and may include
+write-backs of core traffic that were pending at the same time. DONE and ERROR stay set until
+they are written with 1 or, for DONE, until the next command is accepted.
 
 ERROR is set by a command written while BUSY, by a set or way out of range, and by a
-write-back answered SLVERR or DECERR while BUSY. The block does not tell the write-backs of the
-operation from those of core traffic, so an error on any write-back while BUSY counts. Each of
-these events also reports error type CMO in the error status, with the line address held in
-CMO_ADDR_LO and CMO_ADDR_HI as ERR_ADDR. A write-back error is also reported as WB_RESP, and
-the error status keeps whichever of the two it saw first.
+maintenance write-back answered SLVERR or DECERR while BUSY. A maintenance write-back is one
+that a step caused, from the L2 or from a core's dirty data. A write-back of core traffic that
+fails while BUSY leaves ERROR clear, even when the operation waits for it, and is reported as
+WB_RESP only. Each event that sets ERROR also reports error type CMO in the error status, with the
+line address held in CMO_ADDR_LO and CMO_ADDR_HI as ERR_ADDR. A maintenance write-back error is
+also reported as WB_RESP, and the error status keeps whichever of the two it saw first.
 
 Requests that meet
 ------------------

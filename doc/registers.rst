@@ -97,7 +97,9 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - CMO_STATUS
      - RW1C
      - 0
-     - [0] BUSY (read-only), [1] DONE, [2] ERROR. Writing 1 to DONE or ERROR clears it.
+     - [0] BUSY (read-only), [1] DONE, [2] ERROR. Writing 1 to DONE or ERROR clears it. ERROR
+       is set by a command ignored while BUSY or out of range and by a maintenance write-back
+       answered SLVERR or DECERR, but not by a failed write-back of core traffic.
    * - 0x040 + 4c
      - PORT_PART[c]
      - RW
@@ -179,4 +181,5 @@ The error types in ERR_STATUS.TYPE and the bit positions in STICKY are the same.
      - A failed-write table was full, so a failed line could not be recorded.
    * - 7
      - CMO
-     - A maintenance operation ended in error.
+     - A command was ignored while BUSY or out of range, or a maintenance write-back was
+       answered SLVERR or DECERR.

@@ -107,6 +107,7 @@ module svl2_fv_mem (
       .fill_poison_o    (fill_poison),
       .wbuf_req_valid_i (wbuf_req_valid_i),
       .wbuf_req_line_i  (wbuf_line),
+      .wbuf_req_cmo_i   ('0),
       .wbuf_req_part_i  ('0),
       .wbuf_gnt_valid_o (wbuf_gnt_valid),
       .wbuf_gnt_idx_o   (wbuf_gnt_idx),

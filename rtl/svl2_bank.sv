@@ -53,6 +53,7 @@ module svl2_bank
     output logic                      wbuf_req_valid_o,
     output line_addr_t                wbuf_req_line_o,
     output part_id_t                  wbuf_req_part_o,
+    output logic                      wbuf_req_cmo_o,
     input  logic                      wbuf_gnt_valid_i,
     input  logic       [WbufBits-1:0] wbuf_gnt_idx_i,
     output logic                      wbuf_l2_next_o,
@@ -92,12 +93,13 @@ module svl2_bank
     input  logic            [Cfg.partitions-1:0] arb_token_ok_i,
 
     // maintenance
-    input  logic           cmo_step_valid_i,
-    input  svl2_cmo_step_t cmo_step_i,
-    output logic           cmo_step_ready_o,
-    output logic           cmo_rsp_valid_o,
-    output svl2_cmo_rsp_t  cmo_rsp_o,
-    output logic           cmo_active_o,
+    input  logic                           cmo_step_valid_i,
+    input  svl2_cmo_step_t                 cmo_step_i,
+    output logic                           cmo_step_ready_o,
+    output logic                           cmo_rsp_valid_o,
+    output svl2_cmo_rsp_t                  cmo_rsp_o,
+    output logic                           cmo_active_o,
+    output logic           [Cfg.mshrs-1:0] cmo_victim_wb_o,
 
     // io
     output logic          io_rsp_ok_o,
@@ -400,6 +402,7 @@ module svl2_bank
       .wbuf_req_valid_o      (wbuf_req_valid_o),
       .wbuf_req_line_o       (wbuf_req_line_o),
       .wbuf_req_part_o       (wbuf_req_part_o),
+      .wbuf_req_cmo_o        (wbuf_req_cmo_o),
       .wbuf_gnt_valid_i      (wbuf_gnt_valid_i),
       .wbuf_gnt_idx_i        (wbuf_gnt_idx_i),
       .wbuf_l2_valid_i       (wbuf_l2_valid_o),
@@ -410,6 +413,7 @@ module svl2_bank
       .victim_keep_o         (victim_keep),
       .victim_cmo_o          (victim_cmo),
       .cmo_active_o          (cmo_active_o),
+      .victim_wb_o           (cmo_victim_wb_o),
       .io_rsp_ok_i           (io_rsp_ok_o),
       .io_base_valid_i       (io_base_valid),
       .io_base_mshr_i        (io_base_mshr[MshrBits-1:0]),

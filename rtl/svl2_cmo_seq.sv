@@ -25,12 +25,13 @@ module svl2_cmo_seq
     output logic            err_event_o,
 
     // banks
-    output logic  [Cfg.banks-1:0] step_valid_o,
+    output logic [Cfg.banks-1:0] step_valid_o,
     output step_t [Cfg.banks-1:0] step_o,
-    input  logic  [Cfg.banks-1:0] step_ready_i,
-    input  logic  [Cfg.banks-1:0] rsp_valid_i,
-    input  rsp_t  [Cfg.banks-1:0] rsp_i,
-    input  logic  [Cfg.banks-1:0] active_i,
+    input logic [Cfg.banks-1:0] step_ready_i,
+    input logic [Cfg.banks-1:0] rsp_valid_i,
+    input rsp_t [Cfg.banks-1:0] rsp_i,
+    input logic [Cfg.banks-1:0] active_i,
+    input logic [Cfg.banks-1:0][Cfg.mshrs-1:0] victim_wb_i,
 
     // memory unit
     input logic [Cfg.banks-1:0][PendEntries-1:0] pend_valid_i,
@@ -71,6 +72,7 @@ module svl2_cmo_seq
   line_addr_t line_q;
   logic wr_err_q;
   logic [Banks-1:0][PendEntries-1:0] snap_q;
+  logic [Banks-1:0][Cfg.mshrs-1:0] victim_snap_q;
 
   // per bank walk and handshake state
   logic [Banks-1:0] todo_q;
@@ -281,8 +283,13 @@ module svl2_cmo_seq
 
   // end of the operation: every step answered and no maintenance entry working, then the
   // write-backs pending at that moment are waited out
+  // A step finds a line whose eviction has started invalid, while its dirty victim may still
+  // wait for a write-back buffer and so be missing from the pending table. Copy the table
+  // again until the victims locked at the end have released, each into its pending entry.
   logic quiet;
   logic [Banks-1:0][PendEntries-1:0] snap_left;
+  logic [Banks-1:0][Cfg.mshrs-1:0] victims_left;
+  logic flush_end;
 
   always_comb begin
     quiet = 1'b1;
@@ -292,14 +299,17 @@ module svl2_cmo_seq
   end
 
   assign snap_left = snap_q & pend_valid_i;
+  assign victims_left = victim_snap_q & victim_wb_i;
+  assign flush_end = victims_left == '0 && snap_left == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-      busy_q  <= 1'b0;
-      done_q  <= 1'b0;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
       error_q <= 1'b0;
-      snap_q  <= '0;
+      snap_q <= '0;
+      victim_snap_q <= '0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -315,12 +325,14 @@ module svl2_cmo_seq
         StWalk: begin
           if (quiet) begin
             state_q <= StFlush;
-            snap_q  <= pend_valid_i;
+            snap_q <= pend_valid_i;
+            victim_snap_q <= victim_wb_i;
           end
         end
         StFlush: begin
-          snap_q <= snap_left;
-          if (snap_left == '0) begin
+          victim_snap_q <= victims_left;
+          snap_q <= (victims_left != '0) ? pend_valid_i : snap_left;
+          if (flush_end) begin
             state_q <= StIdle;
           end
         end
@@ -329,13 +341,13 @@ module svl2_cmo_seq
 
       if (cmd_accept) begin
         busy_q <= 1'b1;
-      end else if (state_q == StFlush && snap_left == '0) begin
+      end else if (state_q == StFlush && flush_end) begin
         busy_q <= 1'b0;
       end
 
       if (cmd_accept) begin
         done_q <= 1'b0;
-      end else if ((state_q == StFlush && snap_left == '0) || (cmd_valid_i && !busy_q &&
+      end else if ((state_q == StFlush && flush_end) || (cmd_valid_i && !busy_q &&
                                                                !cmd_in_range)) begin
         done_q <= 1'b1;
       end else if (clear_done_i) begin
@@ -383,7 +395,7 @@ module svl2_cmo_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       busy_q
   ) |-> $past(
-      quiet && state_q == StFlush && snap_left == '0
+      quiet && state_q == StFlush && flush_end
   ));
   for (genvar b = 0; b < Banks; b++) begin : g_bank_a
     step_held_a :

@@ -23,6 +23,7 @@ module svl2_mem #(
     // write-back buffers, per bank
     input  logic                 [Cfg.banks-1:0]               wbuf_req_valid_i,
     input  svl2_pkg::line_addr_t [Cfg.banks-1:0]               wbuf_req_line_i,
+    input  logic                 [Cfg.banks-1:0]               wbuf_req_cmo_i,
     // charged by the bandwidth regulator, which is not part of this unit
     /* verilator lint_off UNUSEDSIGNAL */
     input  svl2_pkg::part_id_t   [Cfg.banks-1:0]               wbuf_req_part_i,
@@ -166,6 +167,7 @@ module svl2_mem #(
       .live_i           (live_q),
       .wbuf_req_valid_i (wbuf_req_valid_i),
       .wbuf_req_line_i  (wbuf_req_line_i),
+      .wbuf_req_cmo_i   (wbuf_req_cmo_i),
       .wbuf_gnt_valid_o (wbuf_gnt_valid_o),
       .wbuf_gnt_idx_o   (wbuf_gnt_idx_o),
       .wbuf_l2_valid_i  (wbuf_l2_valid_i),

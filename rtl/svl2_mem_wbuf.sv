@@ -12,6 +12,7 @@ module svl2_mem_wbuf
     // buffer allocation and data
     input  logic       [Cfg.banks-1:0]               wbuf_req_valid_i,
     input  line_addr_t [Cfg.banks-1:0]               wbuf_req_line_i,
+    input  logic       [Cfg.banks-1:0]               wbuf_req_cmo_i,
     output logic       [Cfg.banks-1:0]               wbuf_gnt_valid_o,
     output logic       [Cfg.banks-1:0][WbufBits-1:0] wbuf_gnt_idx_o,
     input  logic       [Cfg.banks-1:0]               wbuf_l2_valid_i,
@@ -59,7 +60,7 @@ module svl2_mem_wbuf
     input  logic                 m_axi_bvalid_i,
     output logic                 m_axi_bready_o,
 
-    // maintenance: pending-write entries and write responses with an error
+    // maintenance: pending-write entries and maintenance write responses with an error
     output logic [Cfg.banks-1:0][2*Cfg.wbufs-1:0] pend_valid_o,
     output logic                                  wr_resp_err_o
 );
@@ -135,6 +136,7 @@ module svl2_mem_wbuf
   pend_mask_t [Banks-1:0] pend_valid_q;
   pend_mask_t [Banks-1:0] pend_issued_q;
   pend_mask_t [Banks-1:0] pend_poison_q;
+  pend_mask_t [Banks-1:0] pend_cmo_q;
   line_addr_t pend_line_q[Banks][PendEntries];
   wbuf_idx_t pend_wbuf_q[Banks][PendEntries];
   pend_idx_t pend_order_q[Banks][PendEntries];
@@ -165,12 +167,14 @@ module svl2_mem_wbuf
   logic b_any;
   line_addr_t b_line;
   logic b_poison;
+  logic b_cmo;
   logic b_resp_err;
   logic b_fail;
 
   always_comb begin
     b_line   = '0;
     b_poison = 1'b0;
+    b_cmo    = 1'b0;
     for (int b = 0; b < Banks; b++) begin
       for (int e = 0; e < PendEntries; e++) begin
         b_retire[b][e] = b_valid_q && pend_valid_q[b][e] && pend_issued_q[b][e] &&
@@ -178,6 +182,7 @@ module svl2_mem_wbuf
         if (b_retire[b][e]) begin
           b_line   = b_line | pend_line_q[b][e];
           b_poison = b_poison | pend_poison_q[b][e];
+          b_cmo    = b_cmo | pend_cmo_q[b][e];
         end
       end
       b_retire_bank[b] = |b_retire[b];
@@ -188,7 +193,7 @@ module svl2_mem_wbuf
   end
 
   assign pend_valid_o  = pend_valid_q;
-  assign wr_resp_err_o = b_any && b_resp_err;
+  assign wr_resp_err_o = b_any && b_resp_err && b_cmo;
 
   // entries that leave this cycle
   logic [Banks-1:0] clean_free;
@@ -549,6 +554,7 @@ module svl2_mem_wbuf
       pend_valid_q  <= '0;
       pend_issued_q <= '0;
       pend_poison_q <= '0;
+      pend_cmo_q    <= '0;
       for (int b = 0; b < Banks; b++) begin
         for (int e = 0; e < PendEntries; e++) begin
           pend_line_q[b][e]  <= '0;
@@ -570,6 +576,7 @@ module svl2_mem_wbuf
             pend_valid_q[b][e]  <= 1'b1;
             pend_issued_q[b][e] <= 1'b0;
             pend_poison_q[b][e] <= 1'b0;
+            pend_cmo_q[b][e]    <= wbuf_req_cmo_i[b];
             pend_line_q[b][e]   <= wbuf_req_line_i[b];
             pend_wbuf_q[b][e]   <= alloc_buf[b];
             pend_older_q[b][e]  <= alloc_older[b];

@@ -75,6 +75,7 @@ module svl2_mshr #(
     output logic                                wbuf_req_valid_o,
     output svl2_pkg::line_addr_t                wbuf_req_line_o,
     output svl2_pkg::part_id_t                  wbuf_req_part_o,
+    output logic                                wbuf_req_cmo_o,
     input  logic                                wbuf_gnt_valid_i,
     input  logic                 [WbufBits-1:0] wbuf_gnt_idx_i,
     input  logic                                wbuf_l2_valid_i,
@@ -83,11 +84,12 @@ module svl2_mshr #(
     output logic                 [WbufBits-1:0] wbuf_done_idx_o,
     output logic                                wbuf_done_dirty_o,
 
-    // maintenance: victim data kept per entry, entries whose victim snoops serve a step, and
-    // entries still working for the sequencer
+    // maintenance: victim data kept per entry, entries whose victim snoops serve a step,
+    // entries still working for the sequencer, and victims locked until their write-back
     output logic [Cfg.mshrs-1:0] victim_keep_o,
     output logic [Cfg.mshrs-1:0] victim_cmo_o,
     output logic                 cmo_active_o,
+    output logic [Cfg.mshrs-1:0] victim_wb_o,
 
     // io: response slot of the bridge and the old line read for a partial write
     input logic                                io_rsp_ok_i,
@@ -483,6 +485,7 @@ module svl2_mshr #(
   // the write-back is charged to the miss that evicts the victim, or for maintenance to the
   // line's own partition
   assign wbuf_req_part_o = cmo_q[wb_idx] ? cmo_part_q[wb_idx] : req_q[wb_idx].part;
+  assign wbuf_req_cmo_o = cmo_q[wb_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -822,6 +825,7 @@ module svl2_mshr #(
   assign victim_keep_o = wbuf_need_q;
   assign victim_cmo_o  = cmo_q & ~need_snoop_q;
   assign cmo_active_o  = |cmo_busy;
+  assign victim_wb_o   = vic_lock_q & wbuf_need_q;
 
 `ifndef SYNTHESIS
   logic [MshrBits-1:0] cmd_idx;

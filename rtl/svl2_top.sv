@@ -144,6 +144,7 @@ module svl2_top
   logic [Cfg.banks-1:0] cmo_rsp_valid;
   svl2_cmo_rsp_t [Cfg.banks-1:0] cmo_rsp;
   logic [Cfg.banks-1:0] cmo_active;
+  logic [Cfg.banks-1:0][Cfg.mshrs-1:0] cmo_victim_wb;
   logic [Cfg.banks-1:0][2*Cfg.wbufs-1:0] pend_valid;
   logic wr_resp_err;
 
@@ -192,6 +193,7 @@ module svl2_top
   logic [Cfg.banks-1:0] wbuf_req_valid;
   line_addr_t [Cfg.banks-1:0] wbuf_req_line;
   part_id_t [Cfg.banks-1:0] wbuf_req_part;
+  logic [Cfg.banks-1:0] wbuf_req_cmo;
   logic [Cfg.banks-1:0] wbuf_gnt_valid;
   logic [Cfg.banks-1:0][WbufBits-1:0] wbuf_gnt_idx;
   logic [Cfg.banks-1:0] wbuf_l2_next;
@@ -362,6 +364,7 @@ module svl2_top
         .wbuf_req_valid_o  (wbuf_req_valid[b]),
         .wbuf_req_line_o   (wbuf_req_line[b]),
         .wbuf_req_part_o   (wbuf_req_part[b]),
+        .wbuf_req_cmo_o    (wbuf_req_cmo[b]),
         .wbuf_gnt_valid_i  (wbuf_gnt_valid[b]),
         .wbuf_gnt_idx_i    (wbuf_gnt_idx[b]),
         .wbuf_l2_next_o    (wbuf_l2_next[b]),
@@ -401,6 +404,7 @@ module svl2_top
         .cmo_rsp_valid_o   (cmo_rsp_valid[b]),
         .cmo_rsp_o         (cmo_rsp[b]),
         .cmo_active_o      (cmo_active[b]),
+        .cmo_victim_wb_o   (cmo_victim_wb[b]),
         .io_rsp_ok_o       (bank_io_rsp_ok[b]),
         .io_rsp_valid_o    (bank_io_rsp_valid[b]),
         .io_rsp_o          (bank_io_rsp[b]),
@@ -450,6 +454,7 @@ module svl2_top
       .fill_poison_o    (fill_poison),
       .wbuf_req_valid_i (wbuf_req_valid),
       .wbuf_req_line_i  (wbuf_req_line),
+      .wbuf_req_cmo_i   (wbuf_req_cmo),
       .wbuf_req_part_i  (wbuf_req_part),
       .wbuf_gnt_valid_o (wbuf_gnt_valid),
       .wbuf_gnt_idx_o   (wbuf_gnt_idx),
@@ -578,6 +583,7 @@ module svl2_top
       .rsp_valid_i  (cmo_rsp_valid),
       .rsp_i        (cmo_rsp),
       .active_i     (cmo_active),
+      .victim_wb_i  (cmo_victim_wb),
       .pend_valid_i (pend_valid),
       .wr_resp_err_i(wr_resp_err)
   );

@@ -830,6 +830,235 @@ task automatic cmo_rate_under_hits();
   metric("cmo_bank_slots_lost_per_cycle", loss, 0.125, 1);
 endtask
 
+// An operation that meets a dirty line whose eviction still waits for a write-back buffer, by
+// address, by set and way or over everything. Bank 0's pending-write table is kept full by
+// write-backs held at B, and the fill of the evicting miss is held so that the way stays empty.
+// The held write responses are released only after the last step, with AW held, so that DONE
+// before the victim's write-back meets stale memory in the model's check.
+task automatic test_cmo_evicting();
+  cmo_by_e by = cmo_by_e'(arg_int("cmo_by", 0));
+  cmo_op_e op = cmo_op_e'(arg_int("cmo_op", 0));
+  int set = 1;
+  int other = 2;
+  int pend = 2 * Cfg.wbufs;
+  line_addr_t target = line_at(0, set, 6000);
+  line_addr_t miss = line_at(0, set, 6001);
+  line_addr_t dirty[$];
+  line_addr_t in_way[$];
+  int written = 0;
+  int reached = 0;
+  int t;
+  int t_miss;
+  logic [31:0] status;
+  longint start;
+  longint took;
+  string what = $sformatf("%s by %s of an evicting line", op_name(op), by.name());
+
+  for (int c = 0; c < Cores; c++) l1[c].keep_shared_pct = 100;
+
+  // core 1 allocates only in way 0, so its miss evicts the target from there
+  setup_port_part(1, 1);
+  apb_write(RegPartWays + 12'h4, 32'h1);
+  t = l1[1].store(target, 1, random_word());
+  wait_op(1, t);
+  wait_quiet(2000);
+
+  // fill the table, then let lines shared by cores 2 and 3 take the set
+  mem.hold_b = 1;
+  for (int k = 0; k < pend; k++) begin
+    dirty.push_back(line_at(0, other, 6100 + k));
+    t = l1[2].store(dirty[k], 2, random_word());
+    wait_op(2, t);
+  end
+  for (int k = 0; k < 8 * Cfg.ways && written < pend && !abort; k++) begin
+    line_addr_t shared = line_at(0, other, 6200 + k);
+    t = l1[2].load(shared, 0);
+    wait_op(2, t);
+    t = l1[3].load(shared, 0);
+    wait_op(3, t);
+    expect_true(l1[2].state_of(shared) == L1_S && l1[3].state_of(shared) == L1_S, $sformatf(
+                "%s: setup line 0x%09h is not shared by cores 2 and 3", what, shared));
+    wait_cycles(20);
+    written = 0;
+    foreach (dirty[j]) written += count_lines(mem.aw_seen, dirty[j]);
+  end
+
+  // the target's victim snoop and write-back wait for a buffer, which needs a free entry
+  mem.hold_rd_line[miss] = 1;
+  t_miss = l1[1].load(miss, 0);
+  wait_cycles(500);
+  if (l1[1].state_of(target) == L1_M && written == pend && count_lines(mem.aw_seen, target) == 0 &&
+      !l1[1].done(t_miss)) begin
+    reached = 1;
+  end
+  expect_true(reached == 1, $sformatf(
+              "%s: setup has %0d of %0d write-backs held and the target in %s with %0d writes",
+              what, written, pend, state_name(l1[1].state_of(target)),
+              count_lines(mem.aw_seen, target)));
+
+  // The steps end while the table is full, and the held responses are released after that.
+  // The target's victim snoop comes during the operation, so the model takes it as racing,
+  // which still checks memory for every line that no core wrote meanwhile.
+  mem.hold_aw = 1;
+  case (by)
+    CMO_BY_ADDR: cmo_by_line(op, target, 1);
+    CMO_BY_SET_WAY: begin
+      in_way.push_back(target);
+      cmo_write_addr(set_way_value(0, set, 0), cmo_addr_hi);
+      cmo.start_lines(op, in_way, 1);
+      cmo_write_ctrl(op, CMO_BY_SET_WAY, 0);
+    end
+    default: cmo_by_all(op, 1);
+  endcase
+  wait_cycles((by == CMO_BY_ALL) ? cmo_all_min_cycles + 1000 : 1000);
+  apb_read(RegCmoStatus, status);
+  expect_true(status[0], $sformatf(
+              "%s: CMO_STATUS reads %08h while the write-backs pending at the end are held", what,
+              status));
+  mem.hold_b = 0;
+
+  // DONE now has to wait for the target's write-back, which AW holds
+  start = cycle;
+  while (status[0] && cycle - start < 2000 && !abort) apb_read(RegCmoStatus, status);
+  expect_true(status[0], $sformatf(
+              "%s: CMO_STATUS reads %08h while the target's write-back is held at AW", what,
+              status));
+  if (!status[0]) begin
+    cmo_wait(100, 0, 0, took);
+    if (!abort) cmo.finish();
+  end
+  mem.hold_aw = 0;
+  if (status[0]) begin
+    cmo_wait(20000, 0, 0, took);
+    if (!abort) cmo.finish();
+  end
+  expect_true(count_lines(mem.aw_seen, target) == 1, $sformatf(
+              "%s: target written %0d times, expected once", what,
+              count_lines(mem.aw_seen, target)));
+
+  mem.hold_rd_line.delete(miss);
+  wait_op(1, t_miss);
+  wait_quiet(20000);
+  report_case("maintenance_met_evicting_dirty_line", reached, 1);
+endtask
+
+// A CLEAN_INV by ADDR step waits on the MSHR of core 0's ReadUnique, and core 3's ReadShared
+// waits behind it. After core 0's grant the step takes the entry over, and core 3 must still
+// be answered, with core 0's data.
+task automatic test_cmo_takeover();
+  line_addr_t line = line_at(0, 3, 6300);
+  logic [63:0] value = random_word();
+  int reached = 0;
+  int t;
+  int t_owner;
+  int t_reader;
+  int reads;
+  longint took;
+
+  for (int c = 0; c < Cores; c++) l1[c].keep_shared_pct = 100;
+  for (int c = 1; c <= 2; c++) begin
+    t = l1[c].load(line, 4);
+    wait_op(c, t);
+  end
+  expect_true(l1[1].state_of(line) == L1_S && l1[2].state_of(line) == L1_S,
+              "takeover: setup line is not shared by cores 1 and 2");
+  wait_quiet(2000);
+
+  // the snoops of the ReadUnique are held, so the step and the read queue behind its entry
+  l1[1].snp_hold = 1;
+  l1[2].snp_hold = 1;
+  t_owner = l1[0].store(line, 4, value);
+  wait_cycles(100);
+  cmo_by_line(CMO_CLEAN_INV, line, 1);
+  wait_cycles(100);
+  t_reader = l1[3].load(line, 4);
+  wait_cycles(100);
+  if (!l1[0].done(t_owner) && !l1[3].done(t_reader) && l1[1].snp_buf.size() > 0 &&
+      l1[2].snp_buf.size() > 0) begin
+    reached = 1;
+  end
+  expect_true(reached == 1, "takeover: the ReadUnique's snoops are not held with the step and the read queued");
+  l1[1].snp_hold = 0;
+  l1[2].snp_hold = 0;
+
+  wait_op(0, t_owner);
+  wait_op(3, t_reader);
+  expect_load(3, t_reader, value, 0, "takeover: core 3 read behind the maintenance step");
+  cmo_wait(20000, 0, 0, took);
+  if (!abort) cmo.finish();
+  wait_quiet(20000);
+  report_case("maintenance_takeover_with_line_waiters", reached, 1);
+endtask
+
+// A core write-back answered SLVERR while an operation is BUSY leaves ERROR clear, and a
+// maintenance write-back answered DECERR sets it
+task automatic test_cmo_wb_cause();
+  line_addr_t evicted = line_at(0, 3, 6400);
+  line_addr_t evicting = line_at(0, 3, 6401);
+  line_addr_t absent = line_at(0, 0, 6402);
+  line_addr_t cleaned = line_at(Cfg.banks - 1, 1, 6403);
+  logic [31:0] status;
+  logic [31:0] error_status;
+  longint took;
+  int reached = 0;
+  int t;
+
+  // core 2 allocates only in way 1, so its second store evicts the first line
+  setup_port_part(2, 2);
+  apb_write(RegPartWays + 12'h8, 32'h2);
+  t = l1[2].store(evicted, 0, random_word());
+  wait_op(2, t);
+  wait_quiet(2000);
+  snapshot_line(evicted);
+
+  mem.force_wr_resp[evicted] = 2'b10;
+  mem.hold_b = 1;
+  t = l1[2].store(evicting, 0, random_word());
+  wait_op(2, t);
+  wait_cycles(100);
+  expect_writes(evicted, 1, "core write-back during an operation");
+
+  // the operation ends after the held write-back, which is pending when its only step ends
+  cmo_by_line(CMO_CLEAN, absent, 0);
+  wait_cycles(500);
+  apb_read(RegCmoStatus, status);
+  if (status[0]) reached = 1;
+  expect_true(reached == 1, $sformatf(
+              "core write-back during an operation: CMO_STATUS reads %08h before B", status));
+  mem.hold_b = 0;
+  cmo_wait(20000, 0, 0, took);
+  if (abort) return;
+  cmo.finish();
+  apb_read(RegErrStatus, error_status);
+  expect_true(error_status[8] && error_status[2:0] == 3'(ERR_WB_RESP) &&
+              error_status[16+int'(ERR_WB_RESP)] && !error_status[16+int'(ERR_CMO)], $sformatf(
+              "core write-back error during an operation: ERR_STATUS reads %08h", error_status));
+  expect_error_address(40'(evicted) << LineOffsetBits, "core write-back error during an operation");
+  clear_error_status();
+
+  // a maintenance write-back error still sets ERROR
+  t = l1[1].store(cleaned, 1, random_word());
+  wait_op(1, t);
+  wait_quiet(2000);
+  snapshot_line(cleaned);
+  mem.force_wr_resp[cleaned] = 2'b11;
+  cmo_by_line(CMO_CLEAN, cleaned, 0);
+  cmo_wait(20000, 1, 0, took);
+  if (abort) return;
+  expect_writes(cleaned, 1, "maintenance write-back error");
+  cmo.finish();
+  apb_read(RegErrStatus, error_status);
+  expect_true(error_status[8] && error_status[16+int'(ERR_WB_RESP)] &&
+              error_status[16+int'(ERR_CMO)], $sformatf(
+              "maintenance write-back error: ERR_STATUS reads %08h", error_status));
+  clear_error_status();
+
+  apb_write(RegFailedWrClear, 32'h1);
+  model.clear_failed_tables();
+  wait_quiet(20000);
+  report_case("core_write_back_error_during_maintenance", reached, 1);
+endtask
+
 task automatic run_cmo_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -841,6 +1070,9 @@ task automatic run_cmo_test(input string name, output bit found);
     "cmo_quota": test_cmo_quota();
     "cmo_token": test_cmo_token();
     "cmo_rate": test_cmo_rate();
+    "cmo_evicting": test_cmo_evicting();
+    "cmo_takeover": test_cmo_takeover();
+    "cmo_wb_cause": test_cmo_wb_cause();
     default: found = 0;
   endcase
 endtask

@@ -89,6 +89,8 @@ module tb_mem
   logic [Banks-1:0] wbuf_req_valid;
   line_addr_t [Banks-1:0] wbuf_req_line;
   part_id_t [Banks-1:0] wbuf_req_part;
+  logic [Banks-1:0] wbuf_req_cmo;
+  logic wr_resp_err;
   logic [Banks-1:0] wbuf_gnt_valid;
   logic [Banks-1:0][WbufBits-1:0] wbuf_gnt_idx;
   logic [Banks-1:0] wbuf_l2_valid;
@@ -156,6 +158,7 @@ module tb_mem
       .fill_poison_o    (fill_poison),
       .wbuf_req_valid_i (wbuf_req_valid),
       .wbuf_req_line_i  (wbuf_req_line),
+      .wbuf_req_cmo_i   (wbuf_req_cmo),
       .wbuf_req_part_i  (wbuf_req_part),
       .wbuf_gnt_valid_o (wbuf_gnt_valid),
       .wbuf_gnt_idx_o   (wbuf_gnt_idx),
@@ -172,6 +175,8 @@ module tb_mem
       .err_valid_o      (err_valid),
       .err_type_o       (err_type),
       .err_line_o       (err_line),
+      .pend_valid_o     (),
+      .wr_resp_err_o    (wr_resp_err),
       .m_axi_awid_o     (awid),
       .m_axi_awaddr_o   (awaddr),
       .m_axi_awlen_o    (awlen),
@@ -257,6 +262,7 @@ module tb_mem
     bit has_data;
     bit w_done;
     bit aw_done;
+    bit cmo;
   } wr_rec_t;
 
   wr_rec_t recs[$];
@@ -278,6 +284,7 @@ module tb_mem
     svl2_line_t snp_data;
     int done_delay;
     bit directed;
+    bit cmo;
   } wb_script_t;
 
   wb_script_t wq[Banks][$];
@@ -343,6 +350,7 @@ module tb_mem
   int cov_fill_poison = 0;
   int cov_fill_err = 0;
   int cov_wb_fail = 0;
+  int cov_wr_resp_cmo = 0;
   int cov_ovf = 0;
   int cov_reads = 0;
   int cov_writes = 0;
@@ -495,6 +503,7 @@ module tb_mem
     s.snp_data.poison = chance(p_poison) ? line_poison_t'(rand64()) : '0;
     s.done_delay = rand_below(6);
     s.directed = 1'b0;
+    s.cmo = chance(50);
   endtask
 
   task automatic drive_bank_side();
@@ -548,6 +557,7 @@ module tb_mem
       wbuf_req_valid[b] = (wq[b].size() > 0);
       wbuf_req_line[b] = (wq[b].size() > 0) ? wq[b][0].line : line_addr_t'(rand64());
       wbuf_req_part[b] = part_id_t'(rand64());
+      wbuf_req_cmo[b] = (wq[b].size() > 0) ? wq[b][0].cmo : chance(50);
 
       // buffer steps, at most one of each kind per bank
       wbuf_l2_valid[b] = 1'b0;
@@ -973,6 +983,7 @@ module tb_mem
         r.has_data = 1'b0;
         r.w_done = 1'b0;
         r.aw_done = 1'b0;
+        r.cmo = buf_script[b][w].cmo;
         recs.push_back(r);
         buf_rec[b][w]  = recs.size() - 1;
         buf_busy[b][w] = 1'b1;
@@ -1150,6 +1161,7 @@ module tb_mem
 
   // the unit takes a b response into its tables one cycle after the handshake
   task automatic process_b();
+    bit resp_err_expected = 1'b0;
     if (failed_wr_clear) begin
       for (int b = 0; b < Banks; b++) fail_set[b].delete();
     end
@@ -1163,6 +1175,10 @@ module tb_mem
       ri = b_proc_rec.pop_front();
       resp = b_proc_resp.pop_front();
       b = recs[ri].bank;
+      if (resp[1] && recs[ri].cmo) begin
+        resp_err_expected = 1'b1;
+        cov_wr_resp_cmo++;
+      end
       poisoned = (recs[ri].content.poison != '0);
       failed = resp[1] || poisoned;
       recs[ri].leave_cycle = cycle;
@@ -1185,6 +1201,11 @@ module tb_mem
           end
         end
       end
+    end
+    // only a maintenance write-back reports its response error to the sequencer
+    if (wr_resp_err !== resp_err_expected) begin
+      fail($sformatf("maintenance write response error %0b, expected %0b", wr_resp_err,
+                     resp_err_expected));
     end
   endtask
 
@@ -1315,6 +1336,7 @@ module tb_mem
     s.snp_data = '0;
     s.done_delay = done_delay;
     s.directed = 1'b1;
+    s.cmo = chance(50);
     @(negedge clk_i);
     wq[b].push_back(s);
   endtask
@@ -1607,9 +1629,10 @@ module tb_mem
              cov_same_id_inflight, cov_fill_poison, cov_fill_err, cov_wb_fail, cov_ovf);
     $display("coverage: l2 dropped %0d grant refused %0d errors dropped %0d", cov_drop_l2,
              cov_grant_refused, err_dropped);
+    $display("coverage: maintenance write response errors %0d", cov_wr_resp_cmo);
     if ((cov_gated_cycles == 0) || (cov_order_choice == 0) || (cov_line_blocked == 0) ||
         (cov_same_id_inflight == 0) || (cov_fill_poison == 0) || (cov_ovf == 0) ||
-        (cov_drop_l2 == 0) || (cov_grant_refused == 0)) begin
+        (cov_drop_l2 == 0) || (cov_grant_refused == 0) || (cov_wr_resp_cmo == 0)) begin
       fail("a coverage goal was not reached");
     end
     if (errors == 0) $display("PASS");

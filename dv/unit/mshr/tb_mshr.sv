@@ -77,6 +77,7 @@ module tb_mshr #(
   logic wbuf_req_valid_o;
   line_addr_t wbuf_req_line_o;
   part_id_t wbuf_req_part_o;
+  logic wbuf_req_cmo_o;
   logic wbuf_gnt_valid_i;
   logic [WbufBits-1:0] wbuf_gnt_idx_i;
   logic wbuf_l2_valid_i;
@@ -155,6 +156,7 @@ module tb_mshr #(
       .wbuf_req_valid_o      (wbuf_req_valid_o),
       .wbuf_req_line_o       (wbuf_req_line_o),
       .wbuf_req_part_o       (wbuf_req_part_o),
+      .wbuf_req_cmo_o        (wbuf_req_cmo_o),
       .wbuf_gnt_valid_i      (wbuf_gnt_valid_i),
       .wbuf_gnt_idx_i        (wbuf_gnt_idx_i),
       .wbuf_l2_valid_i       (wbuf_l2_valid_i),
@@ -165,6 +167,7 @@ module tb_mshr #(
       .victim_keep_o         (victim_keep),
       .victim_cmo_o          (victim_cmo),
       .cmo_active_o          (),
+      .victim_wb_o           (),
       .io_rsp_ok_i           (1'b0),
       .io_base_valid_i       (1'b0),
       .io_base_mshr_i        ('0),
@@ -1548,6 +1551,8 @@ module tb_mshr #(
     if (wbuf_req_valid_o && wbuf_gnt_valid_i) begin
       int found;
       found = -1;
+      // no maintenance step reaches this bench
+      if (wbuf_req_cmo_o) fail("write-back buffer request marked as maintenance");
       for (int m = 0; m < M; m++) begin
         if (ent[m].busy && ent[m].vic && ent[m].wbuf_need && !ent[m].wbuf_held
             && ent[m].vic_line == wbuf_req_line_o && ent[m].req.part == wbuf_req_part_o) begin
