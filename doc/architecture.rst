@@ -543,7 +543,10 @@ Register unit and maintenance sequencer
 ``svl2_csr`` decodes APB with no wait states and holds the registers of the register map. It
 drives the way masks, port partitions, port weights, MSHR quotas and token rates to the banks,
 collects counters and error events, keeps the first error and the sticky bits, and drives
-``irq_o``.
+``irq_o``. It also holds ECC_INJECT and sends its fields to the data unit of the selected bank,
+which inverts the chosen bits of the code on its next RAM write and reports the write back, so
+that ARM clears. The inversion is an XOR after the encoder, on fields that stay still while ARM
+is set.
 
 Maintenance sequencer
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1628,6 +1628,44 @@ weight and is neither a data column nor a single check bit. A single-bit error i
 therefore gives an even, nonzero syndrome and reads as an uncorrectable error, so the word is
 returned poisoned and ECC_UNCORR is reported. No double-bit error reads as poison.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+Software tests the code, the counters and the error reporting by writing ECC_INJECT. With ARM
+set, the next write into the data RAM of the bank that BANK selects stores one word of the line
+with one or two bits inverted, and ARM clears in the cycle after that write. Any data RAM write
+of the bank takes the flip, whether it comes from a fill, a WriteBack, an io write, a snoop's
+dirty data or a scrub. Software that wants the flip in a given line keeps the bank idle and then
+causes a write of that line, for example a miss on it.
+
+.. list-table:: Injected flips
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - CHECK
+     - TWO_BITS
+     - Stored word
+   * - 0
+     - 0
+     - Data bit BIT inverted. A read corrects it and counts it in ECC_CORR_COUNT, and the line
+       is scrubbed.
+   * - 0
+     - 1
+     - Data bits BIT and BIT + 1 modulo 64 inverted. A read returns the word poisoned and
+       reports ECC_UNCORR with the line's address.
+   * - 1
+     - 0
+     - Check bit BIT[2:0] inverted. A read corrects it as a single-bit error.
+   * - 1
+     - 1
+     - Check bits BIT[2:0] and BIT[2:0] + 1 modulo 8 inverted. A read reports it as a double-bit
+       error.
+
+The flip is applied to the code that is stored, after encoding, so a poisoned word with one
+injected flip reads as an uncorrectable error. A write to ECC_INJECT in the cycle in which the
+flip is written takes effect, and the flip that was written does not clear the new ARM. BANK
+selects bank 1 only in builds with two banks.
+
 Memory errors
 ~~~~~~~~~~~~~
 

@@ -75,6 +75,14 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - RW
      - 0
      - Scrubs dropped because the scrub queue was full, saturating. Any write clears it.
+   * - 0x02C
+     - ECC_INJECT
+     - RW
+     - 0
+     - [0] ARM, [1] TWO_BITS, [2] CHECK, [3] BANK, [6:4] WORD, [13:8] BIT. While ARM is set, the
+       next data RAM write of bank BANK flips bit BIT of word WORD, or check bit BIT[2:0] when
+       CHECK is set, and TWO_BITS flips the next bit up as well. ARM then clears (section Data
+       integrity).
    * - 0x030
      - CMO_CTRL
      - RW

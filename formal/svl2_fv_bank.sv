@@ -194,6 +194,8 @@ module svl2_fv_bank (
       .scrub_drop_o      (scrub_drop),
       .err_valid_o       (err_valid),
       .err_line_o        (err_line),
+      .ecc_inject_i      ('0),
+      .ecc_inject_done_o (),
       .adm_s4_o          (adm_s4),
       .adm_s3_o          (adm_s3),
       .rsv_valid_o       (rsv_valid),

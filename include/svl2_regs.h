@@ -11,6 +11,7 @@
 #define SVL2_ECC_CORR_COUNT     0x020u
 #define SVL2_FAILED_WR_CLEAR    0x024u
 #define SVL2_SCRUB_DROP_COUNT   0x028u
+#define SVL2_ECC_INJECT         0x02Cu
 #define SVL2_CMO_CTRL           0x030u
 #define SVL2_CMO_ADDR_LO        0x034u
 #define SVL2_CMO_ADDR_HI        0x038u
@@ -41,6 +42,12 @@
 #define SVL2_ERR_WB_POISON      5u
 #define SVL2_ERR_FAILED_WR_OVF  6u
 #define SVL2_ERR_CMO            7u
+
+#define SVL2_ECC_INJECT_ARM     (1u << 0)
+#define SVL2_ECC_INJECT_TWO     (1u << 1)
+#define SVL2_ECC_INJECT_CHECK   (1u << 2)
+#define SVL2_ECC_INJECT_VALUE(bank, word, bit) \
+  ((((bank) & 0x1u) << 3) | (((word) & 0x7u) << 4) | (((bit) & 0x3Fu) << 8))
 
 #define SVL2_CMO_OP_CLEAN       0u
 #define SVL2_CMO_OP_INV         1u

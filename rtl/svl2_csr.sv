@@ -57,6 +57,10 @@ module svl2_csr
     input  logic            cmo_error_i,
     input  logic            cmo_err_event_i,
 
+    // error injection
+    output svl2_ecc_inject_t [Cfg.banks-1:0] ecc_inject_o,
+    input  logic             [Cfg.banks-1:0] ecc_inject_done_i,
+
     output logic irq_o
 );
 
@@ -71,6 +75,7 @@ module svl2_csr
   localparam logic [11:0] AddrEccCorrCount = 12'h020;
   localparam logic [11:0] AddrFailedWrClear = 12'h024;
   localparam logic [11:0] AddrScrubDropCount = 12'h028;
+  localparam logic [11:0] AddrEccInject = 12'h02c;
   localparam logic [11:0] AddrCmoCtrl = 12'h030;
   localparam logic [11:0] AddrCmoAddrLo = 12'h034;
   localparam logic [11:0] AddrCmoAddrHi = 12'h038;
@@ -120,6 +125,8 @@ module svl2_csr
   logic [6:0] cmo_ctrl_q;
   logic [31:0] cmo_addr_lo_q;
   logic [7:0] cmo_addr_hi_q;
+  svl2_ecc_inject_t ecc_inject_q;
+  logic ecc_inject_bank_q;
 
   // no transfer completes while the register file is in reset
   logic ready_q;
@@ -186,6 +193,14 @@ module svl2_csr
       apb_paddr_i == AddrErrAddrHi: rd_data[7:0] = err_line_q[33:26];
       apb_paddr_i == AddrEccCorrCount: rd_data = corr_count_q;
       apb_paddr_i == AddrScrubDropCount: rd_data = scrub_drop_count_q;
+      apb_paddr_i == AddrEccInject: begin
+        rd_data[0] = ecc_inject_q.arm;
+        rd_data[1] = ecc_inject_q.two_bits;
+        rd_data[2] = ecc_inject_q.check;
+        rd_data[3] = ecc_inject_bank_q;
+        rd_data[6:4] = ecc_inject_q.word;
+        rd_data[13:8] = ecc_inject_q.bit_index;
+      end
       apb_paddr_i == AddrCmoCtrl: rd_data[6:0] = cmo_ctrl_q;
       apb_paddr_i == AddrCmoAddrLo: rd_data = cmo_addr_lo_q;
       apb_paddr_i == AddrCmoAddrHi: rd_data[7:0] = cmo_addr_hi_q;
@@ -270,6 +285,7 @@ module svl2_csr
       apb_paddr_i == AddrErrStatus: wr_ok = 1'b1;
       apb_paddr_i == AddrEccCorrCount: wr_ok = 1'b1;
       apb_paddr_i == AddrScrubDropCount: wr_ok = 1'b1;
+      apb_paddr_i == AddrEccInject: wr_ok = 1'b1;
       apb_paddr_i == AddrFailedWrClear: wr_ok = 1'b1;
       apb_paddr_i == AddrCmoCtrl: wr_ok = cmo_ctrl_ok;
       apb_paddr_i == AddrCmoAddrLo: wr_ok = 1'b1;
@@ -363,6 +379,37 @@ module svl2_csr
   assign part_mshr_max_o = part_mshr_max_q;
   assign part_bw_tokens_o = part_bw_tokens_q;
   assign part_bw_burst_o = part_bw_burst_q;
+
+  // error injection; ARM clears when the selected bank writes its data ram, unless software
+  // writes the register in that cycle
+  logic ecc_inject_wr;
+  logic ecc_inject_done;
+
+  assign ecc_inject_wr   = wr_access && (apb_paddr_i == AddrEccInject);
+  assign ecc_inject_done = |ecc_inject_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_inject_q <= '0;
+      ecc_inject_bank_q <= 1'b0;
+    end else if (ecc_inject_wr) begin
+      ecc_inject_q.arm <= apb_pwdata_i[0];
+      ecc_inject_q.two_bits <= apb_pwdata_i[1];
+      ecc_inject_q.check <= apb_pwdata_i[2];
+      ecc_inject_bank_q <= apb_pwdata_i[3];
+      ecc_inject_q.word <= apb_pwdata_i[6:4];
+      ecc_inject_q.bit_index <= apb_pwdata_i[13:8];
+    end else if (ecc_inject_done) begin
+      ecc_inject_q.arm <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < Cfg.banks; b++) begin
+      ecc_inject_o[b] = ecc_inject_q;
+      ecc_inject_o[b].arm = ecc_inject_q.arm && (32'(ecc_inject_bank_q) == b);
+    end
+  end
 
   // error capture, first error wins
   logic new_err;
@@ -520,6 +567,11 @@ module svl2_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmo_cmd_valid_o |-> cmo_op_o inside {CMO_CLEAN, CMO_INV, CMO_CLEAN_INV} &&
       cmo_by_o inside {CMO_BY_ADDR, CMO_BY_SET_WAY, CMO_BY_ALL});
+  ecc_inject_done_armed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_inject_done |-> ecc_inject_q.arm && $onehot(
+      ecc_inject_done_i
+  ));
   irq_needs_error_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o |-> (err_sticky_q != '0));
 `endif

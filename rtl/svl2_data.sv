@@ -36,6 +36,10 @@ module svl2_data #(
     output logic                 err_valid_o,
     output svl2_pkg::line_addr_t err_line_o,
 
+    // error injection into the next data write
+    input  svl2_pkg::svl2_ecc_inject_t ecc_inject_i,
+    output logic                       ecc_inject_done_o,
+
     // io: response slots of the bridge, and the old line of a partial write to its mshr
     output logic                                               io_valid_o,
     output rsp_msg_t                                           io_rsp_o,
@@ -87,6 +91,8 @@ module svl2_data #(
 
   // encode and ram
   logic [  CheckBits-1:0] wr_check;
+  logic [   LineBits-1:0] flip_data;
+  logic [  CheckBits-1:0] flip_check;
   logic [LineIdxBits-1:0] ram_addr;
   logic [   CodeBits-1:0] ram_rdata;
 
@@ -97,6 +103,42 @@ module svl2_data #(
         .check_o (wr_check[word*SecdedCheckBits+:SecdedCheckBits])
     );
   end
+
+  // injected flips; the second bit of a two-bit flip is the next one up, wrapping in its field
+  logic [SecdedDataBits-1:0] flip_word_data;
+  logic [SecdedCheckBits-1:0] flip_word_check;
+  logic [5:0] flip_next_data;
+  logic [2:0] flip_next_check;
+
+  assign flip_next_data  = ecc_inject_i.bit_index + 6'd1;
+  assign flip_next_check = ecc_inject_i.bit_index[2:0] + 3'd1;
+
+  always_comb begin
+    flip_word_data  = '0;
+    flip_word_check = '0;
+    if (ecc_inject_i.check) begin
+      flip_word_check[ecc_inject_i.bit_index[2:0]] = 1'b1;
+      if (ecc_inject_i.two_bits) begin
+        flip_word_check[flip_next_check] = 1'b1;
+      end
+    end else begin
+      flip_word_data[ecc_inject_i.bit_index] = 1'b1;
+      if (ecc_inject_i.two_bits) begin
+        flip_word_data[flip_next_data] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    flip_data  = '0;
+    flip_check = '0;
+    if (ecc_inject_i.arm) begin
+      flip_data[ecc_inject_i.word*SecdedDataBits+:SecdedDataBits] = flip_word_data;
+      flip_check[ecc_inject_i.word*SecdedCheckBits+:SecdedCheckBits] = flip_word_check;
+    end
+  end
+
+  assign ecc_inject_done_o = cmd_write && ecc_inject_i.arm;
 
   assign ram_addr = (LineIdxBits'(cmd_location.set) << WayShift) | LineIdxBits'(cmd_location.way);
 
@@ -109,7 +151,7 @@ module svl2_data #(
       .en_i   (cmd_read || cmd_write),
       .we_i   (cmd_write),
       .addr_i (ram_addr),
-      .wdata_i({wr_check, cmd_i.wdata.data}),
+      .wdata_i({wr_check ^ flip_check, cmd_i.wdata.data ^ flip_data}),
       .rdata_o(ram_rdata)
   );
 
@@ -298,7 +340,7 @@ module svl2_data #(
   assign base_line_o  = d2_rsp_q.line_data;
 
   // victim data and events
-  assign wbuf_next_o = d1_wbuf_valid_q;
+  assign wbuf_next_o  = d1_wbuf_valid_q;
   assign wbuf_valid_o = d2_wbuf_valid_q;
   assign wbuf_idx_o   = d2_wbuf_q;
   assign wbuf_line_o  = d2_rsp_q.line_data;

@@ -362,7 +362,7 @@ package svl2_pkg;
   // credited resend for the partition. A RETRY names the refused step's operation and line,
   // because a step that waited on a lock can be refused long after later steps were sent.
   typedef struct packed {
-    rsp_op_e  op;
+    rsp_op_e op;
     part_id_t part;
     cmo_op_e cmo;
     line_addr_t line;
@@ -524,6 +524,15 @@ package svl2_pkg;
     ERR_FAILED_WR_OVF = 3'd6,
     ERR_CMO = 3'd7
   } err_type_e;
+
+  // error injection: flip one or two data or check bits of one word on a bank's next data write
+  typedef struct packed {
+    logic       arm;
+    logic       two_bits;
+    logic       check;
+    logic [2:0] word;
+    logic [5:0] bit_index;
+  } svl2_ecc_inject_t;
 
   // internal passes that may take a bank's s1 in a row while the port has an op to offer
   localparam int unsigned PortLossLimit = 4;

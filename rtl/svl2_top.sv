@@ -215,6 +215,8 @@ module svl2_top
   logic [Cfg.banks-1:0] scrub_drop;
   logic [Cfg.banks-1:0] data_err_valid;
   line_addr_t [Cfg.banks-1:0] data_err_line;
+  svl2_ecc_inject_t [Cfg.banks-1:0] ecc_inject;
+  logic [Cfg.banks-1:0] ecc_inject_done;
   logic mem_err_valid;
   err_type_e mem_err_type;
   line_addr_t mem_err_line;
@@ -387,6 +389,8 @@ module svl2_top
         .scrub_drop_o      (scrub_drop[b]),
         .err_valid_o       (data_err_valid[b]),
         .err_line_o        (data_err_line[b]),
+        .ecc_inject_i      (ecc_inject[b]),
+        .ecc_inject_done_o (ecc_inject_done[b]),
         .adm_s4_o          (adm_s4[b]),
         .adm_s3_o          (adm_s3[b]),
         .rsv_valid_o       (rsv_valid[b]),
@@ -551,6 +555,8 @@ module svl2_top
       .cmo_done_i       (cmo_done),
       .cmo_error_i      (cmo_error),
       .cmo_err_event_i  (cmo_err_event),
+      .ecc_inject_o     (ecc_inject),
+      .ecc_inject_done_i(ecc_inject_done),
       .irq_o            (irq_o)
   );
 

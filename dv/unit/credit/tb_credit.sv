@@ -148,6 +148,8 @@ module tb_credit
       .mem_err_type_i   (ERR_NONE),
       .mem_err_line_i   ('0),
       .bw_stall_i       (bw_stall),
+      .ecc_inject_o     (),
+      .ecc_inject_done_i('0),
       .irq_o            (irq)
   );
 

@@ -64,6 +64,8 @@ module svl2_tb_data;
       .scrub_drop_o (scrub_drop),
       .err_valid_o  (err_valid),
       .err_line_o   (err_line),
+      .ecc_inject_i ('0),
+      .ecc_inject_done_o(),
       .io_valid_o   (),
       .io_rsp_o     (),
       .io_pop_i     (1'b0),
