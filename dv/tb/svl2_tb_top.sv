@@ -22,6 +22,7 @@ module svl2_tb_top;
   localparam logic [11:0] RegEccCorrCount = 12'h020;
   localparam logic [11:0] RegFailedWrClear = 12'h024;
   localparam logic [11:0] RegScrubDropCount = 12'h028;
+  localparam logic [11:0] RegEccInject = 12'h02c;
   localparam logic [11:0] RegCmoCtrl = 12'h030;
   localparam logic [11:0] RegCmoAddrLo = 12'h034;
   localparam logic [11:0] RegCmoAddrHi = 12'h038;
@@ -519,6 +520,7 @@ module svl2_tb_top;
   `include "svl2_tb_tests.svh"
   `include "svl2_tb_cmo_tests.svh"
   `include "svl2_tb_io_tests.svh"
+  `include "svl2_tb_cover_tests.svh"
   `include "svl2_tb_stages.svh"
 
   initial begin
