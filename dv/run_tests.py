@@ -96,7 +96,8 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--list", help="test list, by default the variant's")
     parser.add_argument("--rtl", help="RTL file list from the repository root, by default the variant's")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="tests at a time")
+    parser.add_argument("--build-jobs", type=int, help="compile jobs per build, by default --jobs")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--plusargs", default="", help="added to every run")
     parser.add_argument("--variant", default="cpu", choices=["cpu", "io"])
@@ -126,7 +127,8 @@ def main():
     binaries = {}
     with ThreadPoolExecutor(max_workers=len(configs)) as pool:
         builds = pool.map(lambda config: (config, *build(args.variant, config, build_dir, rtl_list,
-                                                          args.jobs, args.coverage)), configs)
+                                                          args.build_jobs or args.jobs,
+                                                          args.coverage)), configs)
         for config, binary, log in builds:
             if binary is None:
                 print(f"build of {config} failed, see {log}")

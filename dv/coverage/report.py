@@ -62,6 +62,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--title", default="block", help="name of the runs merged into the data file")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
@@ -92,6 +93,7 @@ def main():
             unit[kind][0] += 1
 
     failed = False
+    print(f"coverage of {args.title}")
     print(f"{'unit':32} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>9}")
     block = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
     for source in sorted(units):
@@ -142,7 +144,7 @@ def main():
             failed = True
 
     print()
-    print(f"target {TARGET:.0f}% of lines and branches per unit and for the block, every cover point hit: "
+    print(f"{args.title}: target {TARGET:.0f}% of lines and branches per unit and for the block, every cover point hit: "
           f"{'FAIL' if failed else 'pass'}")
     return 1 if failed else 0
 

@@ -1,6 +1,12 @@
 `define SVL2_COVER(name, expr) \
   name: cover property (@(posedge clk_i) disable iff (!rst_ni) (expr));
 
+// The MSHR unit sees a fill error as one bit. The memory unit's cover module publishes the
+// response of the fill beat in flight, so that the MSHR points can name SLVERR and DECERR.
+package svl2_tb_cover_pkg;
+  logic [1:0] fill_resp;
+endpackage
+
 module svl2_tb_cover_tagpipe #(
     parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
     localparam int unsigned OccBits = $clog2(Cfg.sets * Cfg.ways + 1)
@@ -23,6 +29,8 @@ module svl2_tb_cover_tagpipe #(
     input logic                                                    s3_part_ok,
     input logic                                                    s3_mshr_free,
     input logic                                                    s3_token_ok,
+    input logic                                                    s3_io_full,
+    input logic                                                    s3_snp_dirty,
     input logic                                                    dec_rsp_valid,
     input svl2_pkg::rsp_op_e                                       dec_rsp_op,
     input logic                                                    dec_grant,
@@ -169,6 +177,13 @@ module svl2_tb_cover_tagpipe #(
   end
 
   `SVL2_COVER(way_mask_shrinks_with_lines_resident, way_shrink)
+
+  // maintenance steps and io requests in s3
+  `SVL2_COVER(cmo_step_meets_locked_line, s3_valid && s3_kind == OP_CMO && s3_locked)
+  `SVL2_COVER(io_read_of_modified_line,
+              s3_valid && s3_kind == OP_SNPDONE && s3_op == REQ_IO_READ && s3_snp_dirty)
+  `SVL2_COVER(io_write_full_line, s3_valid && s3_kind == OP_IO_WRITE && s3_io_full)
+  `SVL2_COVER(io_write_partial_line, s3_valid && s3_kind == OP_IO_WRITE && !s3_io_full)
 endmodule
 
 module svl2_tb_cover_mshr #(
@@ -204,6 +219,12 @@ module svl2_tb_cover_mshr #(
 
   `SVL2_COVER(victim_snoop_pending_at_fill, fill_valid && (fill_target & victim_snoop) != '0)
   `SVL2_COVER(fill_error_with_waiters, fill_valid && fill_err && (fill_target & line_waiters) != '0)
+  `SVL2_COVER(fill_slverr_with_waiters,
+              fill_valid && fill_err && (fill_target & line_waiters) != '0
+              && svl2_tb_cover_pkg::fill_resp == 2'b10)
+  `SVL2_COVER(fill_decerr_with_waiters,
+              fill_valid && fill_err && (fill_target & line_waiters) != '0
+              && svl2_tb_cover_pkg::fill_resp == 2'b11)
 
   // reset in each phase of a miss, seen from the cycle before reset is asserted
   logic rst_q;
@@ -237,8 +258,11 @@ module svl2_tb_cover_mem (
     input logic       read_done,
     input logic [1:0] read_resp,
     input logic       write_done,
-    input logic [1:0] write_resp
+    input logic [1:0] write_resp,
+    input logic [1:0] fill_resp
 );
+  always_comb svl2_tb_cover_pkg::fill_resp = fill_resp;
+
   `SVL2_COVER(fill_slverr, read_done && read_resp == 2'b10)
   `SVL2_COVER(fill_decerr, read_done && read_resp == 2'b11)
   `SVL2_COVER(write_back_slverr, write_done && write_resp == 2'b10)
@@ -299,7 +323,9 @@ module svl2_tb_cover_data #(
     input logic                           uncorrectable,
     input logic                           scrub,
     input logic     [Cfg.cores-1:0]       rsp_valid,
-    input rsp_msg_t [Cfg.cores-1:0]       rsp
+    input rsp_msg_t [Cfg.cores-1:0]       rsp,
+    input logic                           base_valid,
+    input logic     [7:0]                 base_poison
 );
   logic [7:0] poison;
 
@@ -323,6 +349,7 @@ module svl2_tb_cover_data #(
   `SVL2_COVER(poison_response_word_5, poison[5])
   `SVL2_COVER(poison_response_word_6, poison[6])
   `SVL2_COVER(poison_response_word_7, poison[7])
+  `SVL2_COVER(io_merge_into_poisoned_word, base_valid && base_poison != '0)
 endmodule
 
 bind svl2_tagpipe svl2_tb_cover_tagpipe #(
@@ -346,6 +373,8 @@ bind svl2_tagpipe svl2_tb_cover_tagpipe #(
     .s3_part_ok     (s3_part_ok),
     .s3_mshr_free   (s3_mshr_free),
     .s3_token_ok    (s3_token_ok),
+    .s3_io_full     (s3_op_q.io_full),
+    .s3_snp_dirty   (s3_op_q.snp_dirty),
     .dec_rsp_valid  (s3_dec.rsp_valid),
     .dec_rsp_op     (s3_dec.rsp_op),
     .dec_grant      (s3_dec.grant),
@@ -380,7 +409,8 @@ bind svl2_mem svl2_tb_cover_mem u_cover (
     .read_done (m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i),
     .read_resp (m_axi_rresp_i),
     .write_done(m_axi_bvalid_i && m_axi_bready_o),
-    .write_resp(m_axi_bresp_i)
+    .write_resp(m_axi_bresp_i),
+    .fill_resp (u_rd.fill_resp_q)
 );
 
 bind svl2_mem_wbuf svl2_tb_cover_wbuf #(
@@ -411,5 +441,167 @@ bind svl2_data svl2_tb_cover_data #(
     .uncorrectable(d1_any_uncorrectable),
     .scrub        (scrub_valid_o && scrub_ready_i),
     .rsp_valid    (rsp_valid_o),
-    .rsp          (rsp_o)
+    .rsp          (rsp_o),
+    .base_valid   (base_valid_o),
+    .base_poison  (base_line_o.poison)
+);
+
+module svl2_tb_cover_cmo #(
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFull,
+    parameter type rsp_t = svl2_pkg::svl2_cmo_rsp_t
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          cmd_valid,
+    input svl2_pkg::cmo_op_e             cmd_op,
+    input svl2_pkg::cmo_by_e             cmd_by,
+    input logic                          busy,
+    input logic                          done,
+    input logic                          error,
+    input logic    [Cfg.banks-1:0]       rsp_valid,
+    input rsp_t    [Cfg.banks-1:0]       rsp,
+    input logic                          wr_resp_err
+);
+  import svl2_pkg::*;
+
+  logic start;
+  logic retry;
+  logic credit;
+
+  assign start = cmd_valid && !busy;
+
+  always_comb begin
+    retry  = 1'b0;
+    credit = 1'b0;
+    for (int b = 0; b < Cfg.banks; b++) begin
+      retry  |= rsp_valid[b] && rsp[b].op == RSP_RETRY;
+      credit |= rsp_valid[b] && rsp[b].op == RSP_CREDIT;
+    end
+  end
+
+  // each operation with each selector
+  `SVL2_COVER(cmo_clean_by_addr, start && cmd_op == CMO_CLEAN && cmd_by == CMO_BY_ADDR)
+  `SVL2_COVER(cmo_clean_by_set_way, start && cmd_op == CMO_CLEAN && cmd_by == CMO_BY_SET_WAY)
+  `SVL2_COVER(cmo_clean_all, start && cmd_op == CMO_CLEAN && cmd_by == CMO_BY_ALL)
+  `SVL2_COVER(cmo_inv_by_addr, start && cmd_op == CMO_INV && cmd_by == CMO_BY_ADDR)
+  `SVL2_COVER(cmo_inv_by_set_way, start && cmd_op == CMO_INV && cmd_by == CMO_BY_SET_WAY)
+  `SVL2_COVER(cmo_inv_all, start && cmd_op == CMO_INV && cmd_by == CMO_BY_ALL)
+  `SVL2_COVER(cmo_clean_inv_by_addr, start && cmd_op == CMO_CLEAN_INV && cmd_by == CMO_BY_ADDR)
+  `SVL2_COVER(cmo_clean_inv_by_set_way,
+              start && cmd_op == CMO_CLEAN_INV && cmd_by == CMO_BY_SET_WAY)
+  `SVL2_COVER(cmo_clean_inv_all, start && cmd_op == CMO_CLEAN_INV && cmd_by == CMO_BY_ALL)
+
+  // refused steps, their credits, and errors
+  `SVL2_COVER(cmo_command_while_busy, cmd_valid && busy)
+  `SVL2_COVER(cmo_step_retried, retry)
+  `SVL2_COVER(cmo_step_credited, credit)
+  `SVL2_COVER(cmo_write_back_error_while_busy, busy && wr_resp_err)
+  `SVL2_COVER(cmo_ends_in_error, $rose(error))
+endmodule
+
+module svl2_tb_cover_io #(
+    parameter svl2_pkg::svl2_cfg_t Cfg = svl2_pkg::CfgFullIo,
+    parameter type rsp_msg_t = svl2_pkg::svl2_rsp_msg_t,
+    localparam int unsigned Ids = 1 << svl2_pkg::IoAxiIdBits
+) (
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     ar_fire,
+    input logic     [svl2_pkg::IoAxiIdBits-1:0]     ar_id,
+    input logic     [                      1:0]     ar_burst,
+    input logic                                     r_done,
+    input logic     [svl2_pkg::IoAxiIdBits-1:0]     r_id,
+    input logic     [                      1:0]     r_resp,
+    input logic                                     aw_fire,
+    input logic     [svl2_pkg::IoAxiIdBits-1:0]     aw_id,
+    input logic     [                      1:0]     aw_burst,
+    input logic                                     b_done,
+    input logic     [svl2_pkg::IoAxiIdBits-1:0]     b_id,
+    input logic     [Cfg.banks-1:0]                 rsp_take,
+    input rsp_msg_t [Cfg.banks-1:0]                 rsp
+);
+  import svl2_pkg::*;
+
+  localparam logic [1:0] BurstWrap = 2'b10;
+
+  logic [Ids-1:0][7:0] reads_q;
+  logic [Ids-1:0][7:0] writes_q;
+  int read_ids;
+  int write_ids;
+  logic retry;
+  logic credit;
+
+  // bursts outstanding per ID, from the address handshake to the last R beat or to B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q  <= '0;
+      writes_q <= '0;
+    end else begin
+      for (int i = 0; i < Ids; i++) begin
+        reads_q[i] <= reads_q[i] + 8'(ar_fire && ar_id == i) - 8'(r_done && r_id == i);
+        writes_q[i] <= writes_q[i] + 8'(aw_fire && aw_id == i) - 8'(b_done && b_id == i);
+      end
+    end
+  end
+
+  always_comb begin
+    read_ids = 0;
+    write_ids = 0;
+    for (int i = 0; i < Ids; i++) begin
+      read_ids += int'(reads_q[i] != '0);
+      write_ids += int'(writes_q[i] != '0);
+    end
+    retry  = 1'b0;
+    credit = 1'b0;
+    for (int b = 0; b < Cfg.banks; b++) begin
+      retry  |= rsp_take[b] && rsp[b].op == RSP_RETRY;
+      credit |= rsp_take[b] && rsp[b].op == RSP_CREDIT;
+    end
+  end
+
+  `SVL2_COVER(io_wrap_read_burst, ar_fire && ar_burst == BurstWrap)
+  `SVL2_COVER(io_wrap_write_burst, aw_fire && aw_burst == BurstWrap)
+  `SVL2_COVER(io_reads_of_several_ids_outstanding, read_ids >= 2)
+  `SVL2_COVER(io_writes_of_several_ids_outstanding, write_ids >= 2)
+  `SVL2_COVER(io_read_returns_slverr, r_done && r_resp == 2'b10)
+  `SVL2_COVER(io_request_retried, retry)
+  `SVL2_COVER(io_request_credited, credit)
+endmodule
+
+bind svl2_cmo_seq svl2_tb_cover_cmo #(
+    .Cfg  (Cfg),
+    .rsp_t(rsp_t)
+) u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cmd_valid  (cmd_valid_i),
+    .cmd_op     (cmd_op_i),
+    .cmd_by     (cmd_by_i),
+    .busy       (busy_o),
+    .done       (done_o),
+    .error      (error_o),
+    .rsp_valid  (rsp_valid_i),
+    .rsp        (rsp_i),
+    .wr_resp_err(wr_resp_err_i)
+);
+
+bind svl2_io_bridge svl2_tb_cover_io #(
+    .Cfg      (Cfg),
+    .rsp_msg_t(rsp_msg_t)
+) u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .ar_fire (s_axi_arvalid_i && s_axi_arready_o),
+    .ar_id   (s_axi_arid_i),
+    .ar_burst(s_axi_arburst_i),
+    .r_done  (s_axi_rvalid_o && s_axi_rready_i && s_axi_rlast_o),
+    .r_id    (s_axi_rid_o),
+    .r_resp  (s_axi_rresp_o),
+    .aw_fire (s_axi_awvalid_i && s_axi_awready_o),
+    .aw_id   (s_axi_awid_i),
+    .aw_burst(s_axi_awburst_i),
+    .b_done  (s_axi_bvalid_o && s_axi_bready_i),
+    .b_id    (s_axi_bid_o),
+    .rsp_take(rsp_valid_i & rsp_pop_o),
+    .rsp     (rsp_i)
 );

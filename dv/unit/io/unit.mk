@@ -15,7 +15,9 @@ unit-io:
 	done
 	@for run in $(UNIT_IO_RUNS); do \
 	  name=$$(echo $$run | cut -d: -f1); s=$$(echo $$run | cut -d: -f3); \
-	  $(UNIT_IO_DIR)/$$name/Vtb_io +seed=$$s >$(UNIT_IO_DIR)/$$name.seed$$s.log 2>&1; \
+	  $(UNIT_IO_DIR)/$$name/Vtb_io +seed=$$s \
+	    $(call unit_coverage_file,$(UNIT_IO_DIR)/$$name.seed$$s) \
+	    >$(UNIT_IO_DIR)/$$name.seed$$s.log 2>&1; \
 	  grep 'throughput' $(UNIT_IO_DIR)/$$name.seed$$s.log; \
 	  if grep -q '^PASS' $(UNIT_IO_DIR)/$$name.seed$$s.log; then \
 	    echo "unit-io $$name seed $$s: pass"; \
