@@ -1,5 +1,7 @@
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_FLAGS := --coverage-line --coverage-user
+# the C++ of a coverage build compiles without optimization, which takes a fraction of the time
+COVERAGE_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS OPT_GLOBAL=-O0
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # a unit run of a coverage build writes its own data file
