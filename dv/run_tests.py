@@ -20,7 +20,9 @@ LISTS = {"cpu": "dv/tests/cases/tests.txt", "io": "dv/tests/cases/tests_io.txt"}
 RTL_LISTS = {"cpu": "rtl/svl2.f", "io": "rtl/svl2_io.f"}
 SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv", "dv/tb/svl2_tb_checkers.sv"]
 COVERAGE_SOURCES = ["dv/tb/svl2_tb_cover.sv"]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# the C++ of a coverage build compiles without optimization, which takes a fraction of the time
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS",
+                  "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 
 
 def read_list(path):
@@ -134,7 +136,8 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--list", help="test list, by default the variant's")
     parser.add_argument("--rtl", help="RTL file list from the repository root, by default the variant's")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="tests at a time")
+    parser.add_argument("--build-jobs", type=int, help="compile jobs per build, by default --jobs")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--plusargs", default="", help="added to every run")
     parser.add_argument("--variant", default="cpu", choices=["cpu", "io"])
@@ -164,7 +167,8 @@ def main():
     binaries = {}
     with ThreadPoolExecutor(max_workers=len(configs)) as pool:
         builds = pool.map(lambda config: (config, *build(args.variant, config, build_dir, rtl_list,
-                                                          args.jobs, args.coverage)), configs)
+                                                          args.build_jobs or args.jobs,
+                                                          args.coverage)), configs)
         for config, binary, log in builds:
             if binary is None:
                 print(f"build of {config} failed, see {log}")
