@@ -1312,11 +1312,10 @@ sequencer walks the lines through the pipes and uses at most one pipe slot in ei
 bank, so an ALL operation takes at least ``8 * sets * ways`` cycles. The limit counts the
 steps that the sequencer sends. The replay of a step that waited on a line and the passes of
 a step's own transaction (snoop completion and the read into the write-back buffer) go with
-the bank's other MSHR passes. The steps of an ALL
-operation walk the ways of set 0 first, in both banks at once. A step meets other requests as
-any transaction does, and the order between a step and a core request on one line is free. An
-ALL operation acts on each line as the line is at the time of its own step, so a line brought
-in after its step stays.
+the bank's other MSHR passes. The steps of an ALL operation walk the ways of set 0 first, in
+both banks at once. A step meets other requests as any transaction does, and the order between
+a step and a core or io request on one line is free. An ALL operation acts on each line as the
+line is at the time of its own step, so a line brought in after its step stays.
 
 A step that must snoop or write back takes an MSHR of the partition named in CMO_CTRL, under
 that partition's quota, and needs no memory token. A step refused for an MSHR, a quota or a
@@ -1426,8 +1425,10 @@ set are never in the pipe together.
      - Nothing is evicted. The lines still hit. New allocations follow the new mask.
    * - PORT_PART changed while retries are pending
      - The resends carry the partitions of their CREDITs and are charged to them.
-   * - Maintenance step and core request on one line
-     - The first in pipe order holds the line and the other waits for it. The order is free.
+   * - Maintenance step and core or io request on one line
+     - The first in pipe order holds the line and the other waits for it. The order is free. A
+       step that meets a partial io write waits until the merged line is in the L2, so it acts
+       on the line either without the written bytes or with all of them.
    * - io request and core request on one line (io build)
      - They meet as two core requests do. The io bridge keeps at most one request per line in
        the pipe.
