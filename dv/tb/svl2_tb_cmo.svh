@@ -20,6 +20,10 @@ class svl2_tb_cmo;
   // lines whose dirty data an INV may have dropped; their next fill brings memory's copy
   bit discard[line_addr_t];
 
+  // such lines that a later CLEAN found gone from the L2, for a test that reads them back
+  bit adopt_enable;
+  line_addr_t adopted[$];
+
   int snoops;
   int writes;
 
@@ -44,6 +48,7 @@ class svl2_tb_cmo;
     versions.delete();
     stored.delete();
     discard.delete();
+    adopted.delete();
     snoops = 0;
     writes = 0;
   endfunction
@@ -125,7 +130,9 @@ class svl2_tb_cmo;
     end
   endfunction
 
+  // a write outside a racing INV of the line shows that the L2 holds the line
   function void on_store(line_addr_t line, line_data_t old_data, line_data_t new_data);
+    if (adopt_enable && !(active && op == CMO_INV && targeted(line))) discard.delete(line);
     if (!targeted(line)) return;
     if (!versions.exists(line)) versions[line].push_back(old_data);
     versions[line].push_back(new_data);
@@ -206,9 +213,22 @@ class svl2_tb_cmo;
     stored.delete();
   endfunction
 
+  // A line that an INV under traffic may have dropped, with no fill since, is either still in
+  // the L2 or gone. A CLEAN that leaves memory stale on it shows that it is gone, since a dirty
+  // copy in the L2 would have been written, so memory's copy is taken. The test reads the line
+  // back, which fails if the L2 still returns the dirty data.
+  function bit adopt_dropped(svl2_tb_line rec);
+    if (!adopt_enable || !discard.exists(rec.line) || stored.exists(rec.line)) return 0;
+    model.trace(rec.line, "CLEAN leaves memory stale after an INV, so the line was dropped");
+    drop_dirty(rec);
+    adopted.push_back(rec.line);
+    model.count("maintenance_dropped_lines_adopted");
+    return 1;
+  endfunction
+
   function void finish_quiet(svl2_tb_line rec);
     string what = $sformatf("%s of line 0x%09h", op.name(), rec.line);
-    if (op != CMO_INV && !memory_current(rec)) begin
+    if (op != CMO_INV && !memory_current(rec) && !adopt_dropped(rec)) begin
       model.fail($sformatf("%s: memory does not hold the newest data of the line", what));
     end
     for (int c = 0; c < model.cores; c++) begin
@@ -238,7 +258,7 @@ class svl2_tb_cmo;
       return;
     end
     if (by_set) return;
-    if (!stored.exists(rec.line) && !memory_current(rec)) begin
+    if (!stored.exists(rec.line) && !memory_current(rec) && !adopt_dropped(rec)) begin
       model.fail($sformatf(
                  "%s under traffic: memory does not hold line 0x%09h, which was not written during the operation",
                  op.name(),

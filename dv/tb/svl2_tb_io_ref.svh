@@ -108,9 +108,12 @@ class svl2_tb_io_ref;
     return 0;
   endfunction
 
-  // apply the oldest n pending writes of the line
+  // Apply the oldest n pending writes of the line. An io write that lands while a maintenance
+  // operation is open is a new version of the line, as a core store is, so a CLEAN write-back
+  // may still carry the data from before it.
   function void commit(line_addr_t line, int n, string how);
     svl2_tb_line rec = model.get(line);
+    line_data_t old_data;
     for (int i = 0; i < n; i++) begin
       svl2_tb_io_write w = writes[line].pop_front();
       if (!w.grants_seen) begin
@@ -121,7 +124,9 @@ class svl2_tb_io_ref;
           end
         end
       end
+      old_data = rec.data;
       apply(w, rec.data, rec.poison);
+      if (model.cmo != null) model.cmo.on_store(line, old_data, rec.data);
       if (w.mask == '1) rec.unknown = 0;
       model.count(w.mask == '1 ? "io_full_line_writes" : "io_partial_line_writes");
       model.trace(line, $sformatf("io write %0d applied at %s, poison %02h", w.burst, how,
@@ -165,11 +170,15 @@ class svl2_tb_io_ref;
       want_poison.push_back(next_poison);
     end
 
-    // the most writes first, so that a line poisoned before the writes cannot hide them
+    // The most writes first, so that a line poisoned before the writes cannot hide them. A
+    // trailing write with no strobes in the line is left to its B response, because nothing
+    // shows whether the bridge has sent it, and until then it may still snoop the line.
     for (int n = writes[line].size(); n > 0; n--) begin
       if (line_matches(data, poison, want_data[n], want_poison[n], grant) &&
           shows_writes(want_data[n], want_poison[n], rec, grant)) begin
-        commit(line, n, grant ? "a grant" : "a memory write");
+        int shown = n;
+        while (shown > 0 && writes[line][shown-1].mask == '0) shown--;
+        if (shown > 0) commit(line, shown, grant ? "a grant" : "a memory write");
         return;
       end
     end

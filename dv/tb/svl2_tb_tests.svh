@@ -2169,6 +2169,7 @@ task automatic run_test(string name);
       bit found;
       run_cmo_test(name, found);
       if (!found) run_io_test(name, found);
+      if (!found) run_mix_test(name, found);
       if (!found) model.fail($sformatf("unknown test %s", name));
     end
   endcase

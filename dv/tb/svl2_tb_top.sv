@@ -519,6 +519,7 @@ module svl2_tb_top;
   `include "svl2_tb_tests.svh"
   `include "svl2_tb_cmo_tests.svh"
   `include "svl2_tb_io_tests.svh"
+  `include "svl2_tb_mix_tests.svh"
   `include "svl2_tb_stages.svh"
 
   initial begin
