@@ -5,6 +5,7 @@ class svl2_tb_io_write;
   logic [LineBytes-1:0] mask;
   line_data_t data;
   bit grants_seen;
+  bit droppable;
 endclass
 
 class svl2_tb_io_version;
@@ -98,6 +99,14 @@ class svl2_tb_io_ref;
     return w;
   endfunction
 
+  // A fill during an INV of the line may follow an io write that landed and was dropped, or
+  // come before the write lands, so the line is left for its next grant to show.
+  function void may_drop(line_addr_t line);
+    if (!write_pending(line)) return;
+    foreach (writes[line][i]) writes[line][i].droppable = 1;
+    model.trace(line, "fill during an INV, pending io writes may have been dropped");
+  endfunction
+
   function bit write_pending(line_addr_t line);
     return writes.exists(line) && writes[line].size() != 0;
   endfunction
@@ -128,6 +137,10 @@ class svl2_tb_io_ref;
       apply(w, rec.data, rec.poison);
       if (model.cmo != null) model.cmo.on_store(line, old_data, rec.data);
       if (w.mask == '1) rec.unknown = 0;
+      if (w.droppable) begin
+        rec.unknown = 1;
+        model.count("io_writes_an_inv_may_have_dropped");
+      end
       model.count(w.mask == '1 ? "io_full_line_writes" : "io_partial_line_writes");
       model.trace(line, $sformatf("io write %0d applied at %s, poison %02h", w.burst, how,
                                   rec.poison));

@@ -469,6 +469,7 @@ class svl2_tb_ref;
       rec.data = image;
       rec.poison = '0;
       count("maintenance_discard_fills");
+      if (io != null) io.may_drop(line);
     end
     if (cmo != null) cmo.fill_seen(line);
     trace(line, $sformatf("memory read, failed-write entry %0b, unknown %0b", failed_table.exists(line), rec.unknown));
@@ -601,6 +602,12 @@ class svl2_tb_ref;
         end
       end
     end else begin
+      // a line whose failure went unrecorded shows its L2 copy here for the first time
+      if (rec.unknown && cmo != null && cmo.adopt_enable) begin
+        rec.data = data;
+        rec.poison = '0;
+        count("unknown_adopted_from_write");
+      end
       rec.lost_failure = 0;
       rec.unknown = 0;
       if (failed_table.exists(line)) begin
