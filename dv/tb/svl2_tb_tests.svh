@@ -2170,6 +2170,7 @@ task automatic run_test(string name);
       run_cmo_test(name, found);
       if (!found) run_io_test(name, found);
       if (!found) run_cover_test(name, found);
+      if (!found) run_mix_test(name, found);
       if (!found) model.fail($sformatf("unknown test %s", name));
     end
   endcase
