@@ -10,7 +10,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -Werror=unconnected-input-port -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx

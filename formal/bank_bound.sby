@@ -11,7 +11,7 @@ depth 28
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D SVL2_FV_BOUND=22 -D SVL2_FV_MEM_BOUND=2 -D SVL2_FV_L1_BOUND=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_BOUND=22 -D SVL2_FV_MEM_BOUND=2 -D SVL2_FV_L1_BOUND=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx

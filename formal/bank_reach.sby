@@ -18,13 +18,13 @@ expect fail
 abc bmc3
 
 [script]
-writeback_completion: read_slang -D SYNTHESIS -D SVL2_FV_REACH=0 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-writeback_snoop_race: read_slang -D SYNTHESIS -D SVL2_FV_REACH=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-dataless_grant: read_slang -D SYNTHESIS -D SVL2_FV_REACH=2 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-clean_unique_lost: read_slang -D SYNTHESIS -D SVL2_FV_REACH=3 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-dirty_victim_writeback: read_slang -D SYNTHESIS -D SVL2_FV_REACH=4 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-fill_error_with_waiter: read_slang -D SYNTHESIS -D SVL2_FV_REACH=5 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-retry_then_credit: read_slang -D SYNTHESIS -D SVL2_FV_REACH=6 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+writeback_completion: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=0 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+writeback_snoop_race: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+dataless_grant: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=2 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+clean_unique_lost: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=3 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+dirty_victim_writeback: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=4 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+fill_error_with_waiter: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=5 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+retry_then_credit: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=6 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 chformal -remove -assert c:*_a
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line

@@ -8,7 +8,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_mem_rd.sv svl2_sram_1r1w.sv svl2_mem_wbuf.sv svl2_mem.sv svl2_fv_mem.sv --top svl2_fv_mem
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_mem_rd.sv svl2_sram_1r1w.sv svl2_mem_wbuf.sv svl2_mem.sv svl2_fv_mem.sv --top svl2_fv_mem
 prep -top svl2_fv_mem
 
 [files]

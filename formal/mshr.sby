@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
 prep -top svl2_fv_mshr
 
 [files]

@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_port_link.sv svl2_fv_port_link.sv --top svl2_fv_port_link
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_port_link.sv svl2_fv_port_link.sv --top svl2_fv_port_link
 prep -top svl2_fv_port_link
 
 [files]

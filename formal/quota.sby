@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_quota.sv svl2_fv_quota.sv --top svl2_fv_quota
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_quota.sv svl2_fv_quota.sv --top svl2_fv_quota
 prep -top svl2_fv_quota
 
 [files]

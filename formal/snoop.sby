@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_snoop.sv svl2_fv_snoop.sv --top svl2_fv_snoop
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_snoop.sv svl2_fv_snoop.sv --top svl2_fv_snoop
 prep -top svl2_fv_snoop
 
 [files]

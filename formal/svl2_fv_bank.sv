@@ -172,6 +172,7 @@ module svl2_fv_bank (
       .wbuf_req_part_o   (wbuf_req_part),
       .wbuf_gnt_valid_i  (wbuf_gnt_i),
       .wbuf_gnt_idx_i    (1'b0),
+      .wbuf_l2_next_o    (),
       .wbuf_l2_valid_o   (wbuf_l2_valid),
       .wbuf_l2_idx_o     (wbuf_l2_idx),
       .wbuf_l2_data_o    (wbuf_l2_data),
@@ -202,6 +203,12 @@ module svl2_fv_bank (
       .retry_pending_o   (retry_pending),
       .token_ok_i        (token_ok_i),
       .arb_token_ok_i    (arb_token_ok_i),
+      .cmo_step_valid_i  (1'b0),
+      .cmo_step_i        ('0),
+      .cmo_step_ready_o  (),
+      .cmo_rsp_valid_o   (),
+      .cmo_rsp_o         (),
+      .cmo_active_o      (),
       .io_rsp_ok_o       (),
       .io_rsp_valid_o    (),
       .io_rsp_o          (),
@@ -481,6 +488,11 @@ module svl2_fv_bank (
   always_ff @(posedge clk_i) part_max_q <= part_max_i;
   assume_ceiling_steady :
   assume property (@(posedge clk_i) init_q || part_max_i == part_max_q);
+
+  // PART_MSHR refuses a ceiling of zero or one above the MSHRs of a bank
+  assume_ceiling_legal :
+  assume property (@(posedge clk_i) part_max_i[0] inside {[2'd1 : 2'(Mshrs)]}
+      && part_max_i[1] inside {[2'd1 : 2'(Mshrs)]});
 
   // directory as the tag ram holds it
   typedef struct packed {

@@ -13,6 +13,7 @@ module svl2_fv_snoop (
     // mshr side
     input logic [1:0] victim_go_i,
     input logic [1:0] victim_wbuf_i,
+    input logic [1:0] victim_keep_i,
 
     // port side
     input logic                       [1:0] snp_pop_i,
@@ -107,7 +108,9 @@ module svl2_fv_snoop (
       .snp_data_o            (snp_data),
       .wbuf_snp_valid_o      (wbuf_snp_valid),
       .wbuf_snp_idx_o        (wbuf_snp_idx),
-      .wbuf_snp_data_o       (wbuf_snp_data)
+      .wbuf_snp_data_o       (wbuf_snp_data),
+      .victim_keep_i         (victim_keep_i),
+      .victim_cmo_i          ('0)
   );
 
   // ghost grant tables, from grant writes and acks

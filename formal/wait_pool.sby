@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS svl2_pkg.sv svl2_wait_pool.sv svl2_fv_wait_pool.sv --top svl2_fv_wait_pool
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_wait_pool.sv svl2_fv_wait_pool.sv --top svl2_fv_wait_pool
 prep -top svl2_fv_wait_pool
 
 [files]
