@@ -1,5 +1,8 @@
-# corner cases reached within the depth of the bank proof: each task asserts that one case never
-# happens, with the invariants removed, and passes when that assertion fails
+# corner cases of the bank proof: each task removes the invariants, asserts that one case never
+# happens and searches for the trace that breaks it
+# the search uses the prompt environment and narrows the l1s' lines to set 0, choices that the
+# bank proof also makes, and run_proof.sh passes a task only when the step of its trace lies
+# within the depth of bank.sby
 [tasks]
 writeback_completion
 writeback_snoop_race
@@ -11,20 +14,20 @@ retry_then_credit
 
 [options]
 mode bmc
-depth 24
+depth 40
 expect fail
 
 [engines]
 abc bmc3
 
 [script]
-writeback_completion: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=0 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-writeback_snoop_race: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-dataless_grant: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=2 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-clean_unique_lost: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=3 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-dirty_victim_writeback: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=4 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-fill_error_with_waiter: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=5 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-retry_then_credit: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_REACH=6 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+writeback_completion: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=0 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+writeback_snoop_race: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+dataless_grant: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=2 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+clean_unique_lost: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=3 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+dirty_victim_writeback: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=3 -D SVL2_FV_REACH=4 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+fill_error_with_waiter: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=5 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+retry_then_credit: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=2 -D SVL2_FV_REACH=6 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 chformal -remove -assert c:*_a
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line

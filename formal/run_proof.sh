@@ -18,11 +18,23 @@ if grep -q '^mode bmc' "$sby_file"; then
 else
   bound=unbounded
 fi
-# a reach run passes when its assertion fails, at the step of the trace
+# a reach run passes when its assertion fails, at the step of the trace, and only when that
+# step lies within the depth of the bank proof (steps 0 to depth - 1)
 if grep -q '^expect fail' "$sby_file"; then
+  proof_depth=$(sed -n 's/^depth //p' bank.sby)
   step=$(sed -n 's/.*failed assertion .* step \([0-9]*\)$/\1/p' "$out/$name.log" | head -n 1)
   case $result in
-    FAIL) result="PASS reached in step $step of" ;;
+    FAIL)
+      if [ -n "$step" ] && [ "$step" -lt "$proof_depth" ]; then
+        result="PASS reached in step $step, within the bank proof's"
+        bound="depth $proof_depth"
+      elif [ -n "$step" ]; then
+        result="FAIL reached in step $step, beyond the bank proof's"
+        bound="depth $proof_depth"
+      else
+        result=ERROR
+      fi
+      ;;
     PASS) result="FAIL not reached within" ;;
   esac
 fi

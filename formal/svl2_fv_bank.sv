@@ -483,6 +483,33 @@ module svl2_fv_bank (
   assume_no_scrub :
   assume property (@(posedge clk_i) !u_bank.u_data.d2_scrub_q);
 
+`ifdef SVL2_FV_PROMPT
+  // Prompt environment. Each l1 takes every response and snoop in the cycle of its offer and
+  // sends its snoop answers and acks as soon as the port can carry them, the memory returns
+  // the beats of a read in order from the cycle after the request, and the write-back buffer
+  // is granted as soon as it is free. Only the l1s' own choices, the port's offers, fill
+  // errors, tokens and ceilings stay free.
+  assume_prompt_l1 :
+  assume property (@(posedge clk_i) rsp_pop_i == '1 && snp_pop_i == '1
+      && snprsp_send_i == (ans_valid_q != '0) && ack_send_i == (ack_owed_q != '0));
+  assume_prompt_answer :
+  assume property (@(posedge clk_i) ans_valid_q == '0
+      || ans_valid_q[snprsp_core_i][snprsp_slot_i]);
+  assume_prompt_ack :
+  assume property (@(posedge clk_i) ack_owed_q == '0 || ack_owed_q[ack_core_i]);
+  assume_prompt_memory :
+  assume property (@(posedge clk_i) !rst_ni || (fill_valid_i == (rd_open_q != '0)
+      && fill_beat_i == beat_q[fill_mshr_i][0]
+      && wbuf_gnt_i == (wbuf_req_valid && !buf_busy_q)));
+`endif
+
+`ifdef SVL2_FV_SET0_LINES
+  // narrowed l1 choices: every line in set 0, the first SVL2_FV_SET0_LINES of its three
+  assume_set0_lines :
+  assume property (@(posedge clk_i) l1_line_i[0][0] == 1'b0 && l1_line_i[1][0] == 1'b0
+      && l1_line_i[0] < 3'(2 * `SVL2_FV_SET0_LINES) && l1_line_i[1] < 3'(2 * `SVL2_FV_SET0_LINES));
+`endif
+
   // legal ceilings, the minimums are zero
   logic [1:0][1:0] part_max_q;
   always_ff @(posedge clk_i) part_max_q <= part_max_i;
