@@ -209,7 +209,11 @@ memory answers only reads that it took, may answer a fill with an error, and has
 write-back buffer. The port offers an operation only when the bank's busy-set, grant-entry and
 response-slot rules allow it. The data path is cut: the data RAM output is a free input and
 the RAM holds no bit errors, so no scrub is queued. Tokens are free inputs, the ceilings are
-free and steady, the minimums are zero and every way is allowed to both partitions.
+free and steady between one and two MSHRs, as PART_MSHR allows, the minimums are zero and every
+way is allowed to both partitions. The bank's maintenance step input is tied low and the formal
+build has no io slave, so no proof includes maintenance steps or io requests. Every
+proof reads its sources with slang's unconnected-input-port warning turned into an error, so
+that a port added to a unit stops the proof instead of becoming a free input.
 
 | property | proof | method | depth | result |
 |---|---|---|---|---|
@@ -219,8 +223,8 @@ free and steady, the minimums are zero and every way is allowed to both partitio
 | nothing duplicated: every grant, RETRY and COMP answers an open request of its core, so none is answered twice, every CREDIT answers one RETRY of its partition, and a write outcome only a write in the bank (`response_expected_a`, `outcome_expected_a`); that nothing is lost is the grant bound below | bank | abc bmc3 | 24 | pass |
 | a snoop never overtakes an unacknowledged grant (`snoop_after_ack_a`) | bank | abc bmc3 | 24 | pass |
 | MSHRs charged to a partition never above its ceiling (`mshr_ceiling_a`) | bank | abc bmc3 | 24 | pass |
-| grant within N = 40 cycles (`grant_bound_a`, assumptions below) for every request | bank_bound_prove | abc pdr, 900 s | unbounded | undecided after 900 s (fails) |
-| grant within 22 cycles under the same assumptions, for the requests taken in the first cycles after the invalidation walk | bank_bound | abc bmc3 | 28 | pass |
+| grant within N = 40 cycles (`grant_bound_a`, assumptions below) for every request | bank_bound_prove | abc pdr, 900 s | unbounded | time-out, undecided (fails) |
+| grant within 22 cycles under the same assumptions, for the requests taken in the first cycles after the invalidation walk, with the invariants above also asserted | bank_bound | abc bmc3 | 28 | pass |
 
 The grant bound assumes what section Guarantees of the Interface Specification states: the
 memory finishes each read within M = 2 cycles and grants a waiting write-back buffer within M
@@ -228,29 +232,41 @@ cycles, each L1 takes a response or snoop within K = 1 cycle and answers a snoop
 ACK within K cycles, and tokens and ceilings never refuse.
 
 Each `bank_reach` task removes the invariants, asserts that one corner case never happens and
-passes when that assertion fails within the depth of the bank proof. A case that is not
-reached there fails `make formal`.
+searches up to depth 40 for the trace that breaks it. The search uses the prompt environment
+(`SVL2_FV_PROMPT`), in which each L1 takes every response and snoop in the cycle of its offer and
+answers as soon as the port can carry the answer, and the memory returns the beats of a read in
+order from the next cycle and grants its write-back buffer as soon as it is free. It also draws
+the L1 lines from set 0 only (`SVL2_FV_SET0_LINES`), one line for most cases, two for the RETRY
+and three for the dirty victim. The bank proof allows all of these choices, so each trace is a
+run of the bank proof. A task passes only when the step of its trace lies within the depth of
+the bank proof, and a case reached later or not at all fails `make formal`.
 
 | corner case | bank_reach task | reached in step |
 |---|---|---|
-| a WriteBack completion | writeback_completion | not reached (step 27 in a deeper search) |
+| a WriteBack completion | writeback_completion | 27, beyond depth 24 (fails) |
 | a WriteBack racing a snoop | writeback_snoop_race | 21 |
-| a dataless CleanUnique grant | dataless_grant | not reached (not by step 28 either) |
-| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not reached |
-| a dirty victim write-back | dirty_victim_writeback | not reached |
-| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | 12 |
-| a RETRY followed by its CREDIT | retry_then_credit | 18 |
+| a dataless CleanUnique grant | dataless_grant | not by step 37, where the search was stopped (fails) |
+| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not by step 35, where the search was stopped (fails) |
+| a dirty victim write-back | dirty_victim_writeback | search not finished on this tree (fails) |
+| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | search not finished on this tree (fails) |
+| a RETRY followed by its CREDIT | retry_then_credit | search not finished on this tree (fails) |
 
 The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
 target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
 replay), the wait pool (order, no loss or duplicate), the memory master (one write per line in
 flight, no read of a pending line, by k-induction over 12 cycles), the core link (credit
 conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservations of a
-partition never above its ceiling).
+partition never above its ceiling). The snoop proof holds the maintenance victim input low and
+leaves the write-back buffer request of each victim free.
 
-`make formal JOBS=2` took 2,088 s (34.8 minutes) for its 16 runs on a machine loaded by other
-builds, and failed on the four unreached corner cases and the undecided `bank_bound_prove`. On
-that machine `bank` took 568 s, `bank_bound` 1,056 s and each reach task 100 to 250 s.
+On this tree `make formal JOBS=2` ran on a machine loaded by other builds, with a load average
+of 30 to 50 on 8 cores. The run was cut short after about 70 minutes, while `dataless_grant` and
+`clean_unique_lost` were still searching, so the whole target's run time is not measured. Up to
+then `bank` took 823 s, `bank_bound` 1,460 s, `bank_bound_prove` 1,622 s against its 900 s limit,
+`writeback_completion` 422 s and `writeback_snoop_race` 814 s. The other reach
+tasks and the unit proofs were started again on their own and had not finished at the time of
+writing. Earlier on this tree, before the unconnected-input check, the unit proofs passed in 7
+to 153 s each.
 
 In simulation, `dv/tb/svl2_tb_checkers.sv` binds `svl2_tb_bank_checker` to every `svl2_bank` in
 the top-level testbench, so the properties above run in every Verilator test at the small and
