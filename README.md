@@ -264,8 +264,8 @@ of 30 to 50 on 8 cores. The run was cut short after about 70 minutes, while `dat
 `clean_unique_lost` were still searching, so the whole target's run time is not measured. Up to
 then `bank` took 823 s, `bank_bound` 1,460 s, `bank_bound_prove` 1,622 s against its 900 s limit,
 `writeback_completion` 422 s and `writeback_snoop_race` 814 s. The other reach
-tasks and the unit proofs were started again on their own and had not finished at the time of
-writing. Earlier on this tree, before the unconnected-input check, the unit proofs passed in 7
+tasks and the unit proofs were started again on their own and were stopped unfinished after 35
+minutes, still in the netlist preparation. Earlier on this tree, before the unconnected-input check, the unit proofs passed in 7
 to 153 s each.
 
 In simulation, `dv/tb/svl2_tb_checkers.sv` binds `svl2_tb_bank_checker` to every `svl2_bank` in
