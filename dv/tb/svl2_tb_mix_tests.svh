@@ -31,24 +31,21 @@ function automatic void mix_stop_traffic();
   io_master.op_pct = 0;
 endfunction
 
-// polls CMO_STATUS until BUSY falls. ERROR must be set when a write-back was answered with an
-// error while BUSY was seen high, and may be set only when one was answered within a few cycles
-// of the command's start and end, because the polls bound those cycles only to an APB access.
+// polls CMO_STATUS until BUSY falls. ERROR may be set only when a write-back was answered with
+// an error within a few cycles of the command's start and end, because the polls bound those
+// cycles only to an APB access. A failed write-back while BUSY need not set it, because only a
+// write-back that a step caused does, and the AXI port does not show the cause.
 task automatic mix_cmo_wait(input int limit, input int min_cycles, input string what,
                             output bit error);
   logic [31:0] status;
   longint start = cmo_written;
-  longint last_busy = cmo_written;
   longint done_at;
-  bit must;
   bit may;
-  longint must_at;
   error  = 0;
   status = CmoBusy;
   while (!abort) begin
     apb_read(RegCmoStatus, status);
     if (!status[0]) break;
-    last_busy = cycle;
     if (cycle - start > limit) begin
       model.fail($sformatf(
                  "%s still BUSY %0d cycles after CMO_CTRL was written", what, cycle - start));
@@ -58,24 +55,13 @@ task automatic mix_cmo_wait(input int limit, input int min_cycles, input string 
   end
   if (abort) return;
   done_at = cycle;
-  must = 0;
   may = 0;
   foreach (mix_wb_errors[i]) begin
-    if (mix_wb_errors[i] > start + 2 && mix_wb_errors[i] < last_busy - 2 && !must) begin
-      must = 1;
-      must_at = mix_wb_errors[i];
-    end
     if (mix_wb_errors[i] >= start - 4 && mix_wb_errors[i] <= done_at + 2) may = 1;
   end
   error = status[2];
   if (status[1:0] != 2'b10 || status[31:3] != '0) begin
     model.fail($sformatf("%s: CMO_STATUS reads %08h when BUSY falls, expected DONE", what, status));
-  end
-  if (must && !status[2]) begin
-    model.fail(
-        $sformatf(
-        "%s: ERROR clear, but a write-back was answered with an error in cycle %0d", what, must_at
-        ));
   end
   if (!may && status[2]) begin
     model.fail($sformatf(
