@@ -307,8 +307,8 @@ their make target.
        until all of them have released their locks. A released victim already holds its
        pending-write entry, so DONE waits for its B response.
      - ``cmo_evicting_addr_small``, ``cmo_evicting_set_way_small``, ``cmo_evicting_all_small``
-       and ``cmo_evicting_clean_inv_all_small``, not yet run to completion with or without the
-       fix
+       and ``cmo_evicting_clean_inv_all_small``. Each fails on a copy whose sequencer ignores
+       the locked victims, with DONE read while the target's write-back is held at AW
    * - U8
      - The grant bound of N = 40 cycles depends on a write-back's B response, because a read of
        a line whose write-back is pending waits for that B, and the assumptions did not limit B.

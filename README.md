@@ -68,33 +68,22 @@ both builds side by side, then the planted faults, and ends with the line that c
 top-level tests of both builds.
 
 The top-level testbench is built once per configuration, and every test of that configuration
-runs on the one binary. Verilator splits the model into files of about 20,000 statements, and
-they are compiled ungrouped (`--output-groups 0`), so that every make job has work. The test
-sequences are initial processes that Verilator emits as one coroutine of about 100,000 lines,
-which it cannot split. `dv/run_tests.py` compiles the file that holds only initial processes at
--O0 and the rest of the model at Verilator's -Os. When ccache is installed, make hands it to every
-Verilator build with the tree as its base directory, so that the unit builds, the top-level builds
-and the planted faults share one cache.
+runs on the one binary. Verilator's split files are compiled ungrouped (`--output-groups 0`), so
+that every make job has work. The test sequences are initial processes that Verilator emits as
+one coroutine of about 100,000 lines, which it cannot split, so `dv/run_tests.py` compiles the
+files that hold only initial processes at -O0 and the rest of the model at Verilator's -Os. On
+CfgSmall that file took more than 850 s of CPU at -Os and 45 s at -O0. When ccache is installed,
+make hands it to every Verilator build with the tree as its base directory, so the unit builds,
+the top-level builds and the planted faults share one cache, and a planted fault recompiles only
+the generated files whose text it changes.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the tree in
 `build/mutant_work` and runs the row's test, which has to fail. A row is found by its text, and
 its line number only chooses among equal lines. A row that survives, runs past the time limit,
 no longer finds its text or does not build fails the run. Only a survivor can be waived, by a
-line of `dv/mutants/waivers.tsv` that gives the reason why it is equivalent. A planted fault changes only the generated files of the code it
-touches, so its build takes the other objects from ccache.
+line of `dv/mutants/waivers.tsv` that gives the reason why it is equivalent.
 
-| build step, CfgSmall | time |
-|---|---|
-| Verilator, top-level testbench | 22 s of CPU |
-| gcc, the file of initial processes at -Os | more than 850 s of CPU |
-| gcc, the same file at -O0 | 45 s wall-clock, at a load average below 6 |
-
-These figures were taken on a machine shared with other builds, with `/usr/bin/time` and the
-process accounting of Linux. The -Os compile was read at 850 s of CPU before it ended, and took
-4,229 s of wall-clock time under a load average of 20 to 50 on eight cores. `make ci` was started
-once on this tree with an empty ccache under the same load. It had passed lint and elab and was
-still in the unit tests after 88 minutes, when it was stopped, so `make ci` has no end-to-end
-figure on this tree, and none was taken at two or at eight jobs.
+`make ci` (what `.ci/run` runs) took 1,528 s (25.5 minutes) on a clean clone with an empty HOME and an empty compiler cache, on eight cores shared with one layout run: 575 s up to the top-level tests, the two top-level lists side by side, then the 30 planted faults.
 
 ## Features
 
@@ -109,8 +98,9 @@ figure on this tree, and none was taken at two or at eight jobs.
 | AXI4 master with write-back buffers in RAM, pending-write and failed-write tables | built, unit and top-level tests |
 | retry credits, MSHR quotas per partition and token buckets | built, unit and top-level tests |
 | APB register file, counters, error status and interrupt | built, top-level tests |
+| error injection through ECC_INJECT: one or two data or check bits flipped on the next data RAM write of a chosen bank | built, top-level tests |
 | cache maintenance: CLEAN, INV and CLEAN_INV by address, set and way, or all, at one pipe slot in eight per bank | built, top-level tests |
-| io build with the 128-bit I/O-coherent AXI4 slave: INCR and WRAP bursts, io reads of owned lines, full and partial writes with poison kept per word | built, unit and top-level tests |
+| io build with the 128-bit I/O-coherent AXI4 slave: INCR and WRAP bursts, io reads of owned lines, full and partial writes with poison kept per word, io writes waiting on a locked line in the wait pool | built, unit and top-level tests |
 
 ## Measured results
 
@@ -130,15 +120,16 @@ figure on this tree, and none was taken at two or at eight jobs.
 | streaming misses with retries | 0.5 lines per cycle | 0.375 | `make test`, stream_retry_full |
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints (-915.5 ps with the MSHR line RAMs) | `make synth` |
-| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 214,796 cells, 34 macros | `make synth SYN_BUILD=pnr` |
-| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -598 ps | `make synth SYN_BUILD=pnr` |
+| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 237,862 cells, 34 macros | `make synth SYN_BUILD=pnr` |
+| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 84.6 ps, no failing endpoint | `make synth SYN_BUILD=pnr` |
 | io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
 | io whole-line writes of resident lines | | 0.250 lines per cycle | `make test VARIANT=io`, io_throughput_full |
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
 | io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
-| RTL line points hit, cpu build | 90% per file and for the block | 99.8% (552 of 553), every file at least 94.4% | `make coverage` |
-| RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5% | `make coverage` |
-| test plan cover points hit, cpu build | every point | 58 of 63 | `make coverage` |
+| longest wait of an io write on a line that cores 0 and 1 take in turn with ReadUnique | | 62 cycles (CfgSmallIo), 569 cycles (CfgFullIo) | `make test VARIANT=io`, io_write_locked_small and io_write_locked_full |
+| RTL line points hit, cpu build | 90% per file and for the block | 99.8% (552 of 553), every file at least 94.4%, before the maintenance and io merge | `make coverage` |
+| RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5%, before the maintenance and io merge | `make coverage` |
+| test plan cover points hit, cpu build | every point | 58 of 63, before the maintenance and io merge | `make coverage` |
 
 The full build was synthesized three times with `make synth JOBS=2` or `JOBS=4`. On the tree before
 the storage moves and timing fixes, with `SYNTH_MEMORY_MAX_BITS=8320`, it gave 553,343 cells, 192
@@ -152,11 +143,14 @@ SYNTH_MEMORY_MAX_BITS=8320` before the last review fixes: 564,482 cells, 216 mac
 slack of -1,071.3 ps with 2,656 failing endpoints in 3,744 s. Its worst paths are the same two
 unbuffered macro nets, into the tag RAM read address from the S1 arbiter (-1,071.3 ps) and from
 s4_valid_q into the data RAM enables (-293.9 ps), and the MSHR units are 180,128 cells of it,
-because of the line data in flops. The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on
-the tree before those changes and were not repeated. Each synthesis run takes 45 to 50 minutes.
-Layout was run once on svl2_csr alone, on an earlier tree, to check the flow: every net routed, no
-router DRC violation, and setup and hold slack positive at both corners. No other unit has been
-laid out, and the unit-by-unit `make pnr` has not been run.
+because of the line data in flops. Each synthesis run of the full build takes 45 to 95 minutes.
+The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on the integrated tree before the io
+write wait, the maintenance fixes and error injection were added (974 s). Layout was run once on
+svl2_csr alone, on an earlier tree, to check the flow: every net routed, no router DRC violation,
+and setup and hold slack positive at both corners. `make pnr PNR_UNITS=svl2_tokens` laid out the
+token unit on the same tree as the pnr figures: 7,554 cells, all 7,806 signal nets routed, no
+router DRC violation, and setup and hold slack of 222.6 ps and 18.8 ps at the slow corner and
+624.1 ps and 39.0 ps at the fast corner. No other unit has been laid out.
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,
@@ -186,21 +180,22 @@ the unit whose flops, macros or output ports it feeds, and as shared when it fee
 
 | unit | cells | flops |
 |---|---|---|
-| u_port | 46,003 | 9,084 |
-| u_data, two banks | 43,135 | 7,660 |
-| u_tagpipe, two banks | 29,404 | 5,222 |
-| u_mshr, two banks | 29,014 | 5,666 |
-| u_mem | 21,263 | 3,713 |
-| u_snoop, two banks | 14,260 | 2,108 |
-| u_quota, two banks | 6,773 | 186 |
-| u_credit, two banks | 5,089 | 908 |
-| u_csr | 4,903 | 1,306 |
-| u_tokens | 3,810 | 269 |
-| shared by several units | 8,151 | 0 |
-| output ports only | 2,768 | 0 |
+| u_port | 46,936 | 9,084 |
+| u_mshr, two banks | 43,967 | 5,730 |
+| u_data, two banks | 43,033 | 7,672 |
+| u_tagpipe, two banks | 31,246 | 5,240 |
+| u_mem | 21,800 | 4,453 |
+| u_snoop, two banks | 14,257 | 2,108 |
+| u_csr | 5,626 | 1,369 |
+| u_tokens | 5,073 | 269 |
+| u_credit, two banks | 4,913 | 908 |
+| u_cmo_seq | 2,704 | 583 |
+| u_quota, two banks | 2,659 | 186 |
+| shared by several units | 11,013 | 0 |
+| output ports only | 4,412 | 0 |
 | svl2_bank wrapper | 8 | 8 |
 | no load | 249 | 0 |
-| total, macros included | 214,830 | 36,130 |
+| total, macros included | 237,896 | 37,610 |
 
 The block is more than five times the 40,000 cells of one layout run, and the port and both
 data units are above it as well, so `make pnr` lays out svl2_csr, svl2_tokens, svl2_quota,
@@ -312,23 +307,23 @@ events it sees.
 
 | item | reason |
 |---|---|
-| isolation_pipelined_full | partition 0's hit latency p99 is 25 to 27 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (13 solo). The test's stage printout puts the extra wait in the port queue (18 cycles at p99 from REQ to the offer at S1, 7 solo), while S1 arbitration adds at most 4 and the response path at most 3. PORT_WEIGHT[0] = 8 gave 24 cycles, and a port loss limit of 1 with that weight 22, so the stream cores' write-class requests, which go ahead of reads, and their aged heads are the likely cause; no fix has been made |
-| fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (5.3% to 6.1% from its share against 5%), because its link carries a RETRY and a CREDIT for most misses |
-| stream_dirty_full | 0.444 lines per cycle against 0.5; the MSHR lifetime of about 72 cycles at 50 cycles of memory latency limits a clean stream to the same figure |
-| stream_retry_full | 0.375 lines per cycle against 0.5 with retries in the loop |
-| io writes on locked lines | an io write that meets a locked line or a set whose allowed ways are all pinned is answered RETRY, also as a credited resend, because the wait pool keeps no line data. While cores keep the line locked by taking the MSHR over in turn, the io write gets no bound (design review U3) |
+| isolation_pipelined_full | partition 0's hit latency p99 is 25 to 27 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (13 solo). The test's stage printout puts the extra wait in the port queue (18 cycles at p99 from REQ to the offer at S1, 7 solo), while S1 arbitration adds at most 4 and the response path at most 3. PORT_WEIGHT[0] = 8 gave 24 cycles, and a port loss limit of 1 with that weight 22. Two attempts have not fixed it. The likely causes are the stream cores' write-class requests, which the per-bank arbiter takes ahead of every read, and the two response slots per core and bank of the full build. An arbiter that takes a core's write or read in one weighted turn was written but not measured |
+| fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (5.3% from its share against 5%). Two attempts have not fixed it. The credit arbiter takes partitions in plain round-robin, so partition 0, which holds half of the tokens, gets about a quarter of the MSHRs that free, and its token bucket fills. Giving a partition whose bucket is nearly full the first credit is the likely fix, not yet built or measured |
+| stream_dirty_full | 0.444 lines per cycle against 0.5 after two attempts. Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 72 cycles at 50 cycles of memory latency. 0.5 needs a round trip of 64 cycles or less, which needs the fill beats forwarded to the response ahead of the install pass |
+| stream_retry_full | 0.375 lines per cycle against 0.5 after two attempts. An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. A request refused only for want of a free MSHR would have to wait in the wait pool instead of being answered RETRY, which is not built |
 | io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
-| maintenance write-back errors | a write-back answered SLVERR or DECERR while a maintenance operation is BUSY sets its ERROR even when the write-back came from core traffic, because write-back buffers are not tagged by their cause, and BUSY also waits for core write-backs that were pending when the last step ended |
+| io replay data path | the replay of an io write that waited on a lock reads the line and strobes of its bridge slot from the bank's S2 into S3, through the port and a multiplexer over every slot. The path has not been synthesized and is a timing risk at 333 MHz |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
+| maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is back in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, which the beat-wide line RAMs cannot do yet; `make synth` of the full build therefore needs `SYNTH_MEMORY_MAX_BITS=8320` |
-| timing | `make synth` misses 333 MHz before placement by 1,071 ps on the integrated tree (figures above); the worst paths cross an unbuffered net into many macro pins, the S1 arbiter into the tag RAM read address or the S4 data command into the data RAM enables; registering the data command ahead of the RAM and the tag RAM read address ahead of S1 would each cost one cycle of hit latency and have not been made |
-| area of the pnr build | 214,796 cells, so a whole-block layout is out of reach; `make pnr` lays out the units one by one, but only svl2_csr has been laid out, on an earlier tree |
-| module size | svl2_tagpipe.sv (1,238 lines), svl2_mshr.sv, svl2_io_bridge.sv, svl2_port_link.sv and svl2_mem_wbuf.sv are over the 600 lines of logic past which a module is split |
-| coverage | `make coverage` runs outside CI because it takes about an hour (41 minutes of unit runs and 17 of top-level runs at two jobs), and its figures were measured on the cpu build before the maintenance and io merge; the io build has no coverage run |
-| coverage, cover points | retry_no_free_mshr and credit_after_mshr_retry are not hit, because no test refuses a request only for want of a free MSHR; single_bit_error_corrected, double_bit_error_detected and scrub_written are not hit, because the top-level testbench injects no data RAM bit errors; a fill error with waiters is three points that are not crossed |
-| coverage, lines not reached | the saturation arm of the register file's 32-bit counters and the shared-grant arm of the decision unit's grant kind function are reached by no test |
-| formal | `make formal` fails and runs outside CI (35 minutes). The bank invariants are proved to depth 24 only, and abc pdr on them stopped undecided after 1,200 s. Four of the seven corner cases are not reached within depth 24 (a WriteBack completion, a dataless CleanUnique grant, a CleanUnique that loses, a dirty victim write-back). The grant bound of N = 40 cycles stated in the Interface Specification is checked to depth 28 for the first requests only and bank_bound_prove ends undecided, so it is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
+| timing | `make synth` of this tree misses 333 MHz before placement by 1,071 ps (figures above), on the unbuffered nets from the S1 arbiter into the tag RAM read address and from the S4 data command into the data RAM enables. A second attempt registered the tag RAM read address and the data RAM command at the macro pins (a new stage between S1 and S2, and one ahead of the data RAM) and kept the MSHR line data in RAM wrappers, one per source of line data. Synthesized with `make synth JOBS=2` at the flow's limit of 4,096 bits, it gave 397,957 cells, 264 macros and -8.6 ps with nine failing endpoints, all on the combinational APB path from PADDR to PRDATA. It lengthens every hit and miss by two cycles (hit_latency_full 11 cycles, throughput_full 1.23 lines per cycle), and with it fairness_weighted_full misses its limit (9.4% against 5%, because partition 0's 16 misses in flight no longer carry its share) and isolation_pipelined_full rises to 31 cycles, so it is not part of this tree |
+| area of the pnr build | 237,862 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, but only svl2_csr (on an earlier tree) and svl2_tokens have been laid out |
+| module size | svl2_tagpipe.sv (1,238 lines), svl2_mshr.sv, svl2_port_link.sv and svl2_mem_wbuf.sv are over the 600 lines of logic past which a module is split |
+| coverage | `make coverage` runs outside CI. It now covers the unit tests and the top-level lists of both builds, compiles at -O0 and writes a report per build and a merged one, but it has not completed a run on this tree, so its run time is unknown and the figures above are from the cpu build before the maintenance and io merge |
+| coverage, cover points | the new cover points of the maintenance and io paths have not been counted by a complete run. retry_no_free_mshr, credit_after_mshr_retry, single_bit_error_corrected, double_bit_error_detected, scrub_written and the fill error with waiters crossed with SLVERR and DECERR were hit on a small coverage build by mshr_full_retry_small, ecc_inject_small and fill_error_small, with six other rows |
+| coverage, lines not reached | the register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports. The arms of the decision unit's grant kind function are excluded because Verilator 5.052 counts no coverage on an if arm that ends in a return, and a rewrite with a result variable would remove the exclusion |
+| formal | `make formal` fails and runs outside CI, and its full run time was not measured on this tree. The bank invariants are proved to depth 24 for every legal environment and to depth 28 under the grant-bound assumptions, and abc pdr decides them neither together nor one at a time within 900 s. A WriteBack completion is first reached in step 27, a dataless CleanUnique grant not by step 37 and a losing CleanUnique not by step 35. The dirty victim write-back, fill SLVERR with a waiter and RETRY-then-CREDIT searches did not finish on this tree. `bank_bound_prove` times out, so the N = 40 grant bound is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
 | protocol models | each `make model` run finishes in under a minute, but the protocol runs enable one of CleanUnique, Evict and silent drops each, so a race between two different ones of them is not checked, and neither model includes maintenance operations; the pipe model has no io requests |
-| planted faults | the 30 rows cover the RAM wrappers, SECDED, data, FIFO, arbiter, memory, MSHR, wait pool, snoop, core link and tag pipe units; svl2_csr, svl2_credit, svl2_quota, svl2_tokens, svl2_repl, svl2_cmo_seq and svl2_io_bridge have no rows yet |
-| CI time | `make ci` was not timed end to end on this tree. Its parts, run on a machine shared with other jobs, took about 12 minutes up to the unit tests, 1,485 s for the top-level lists of both builds side by side and about 30 minutes for the planted faults, so the thirty-minute aim is missed. Most of it is the C++ compile of the top-level testbench, where two files of testbench classes take several minutes each |
+| planted faults | the 30 drawn rows cover the RAM wrappers, SECDED, data, FIFO, arbiter, memory, MSHR, wait pool, snoop, core link and tag pipe units. svl2_csr, svl2_credit, svl2_quota, svl2_tokens, svl2_repl, svl2_cmo_seq and the io bridge units have no rows yet, because their rows must be drawn by `dv/mutants/draw.py`, whose unit list now includes the maintenance and io units, and that draw has not been made |
+| CI time | `make ci` takes about 25 minutes (figure in Building and testing), but `make coverage` and `make formal`, which belong in CI once every unit runs at the top level, run outside it, because coverage has not completed a run on this tree and formal fails and runs well past the thirty-minute aim on its own |
