@@ -83,7 +83,9 @@ its line number only chooses among equal lines. A row that survives, runs past t
 no longer finds its text or does not build fails the run. Only a survivor can be waived, by a
 line of `dv/mutants/waivers.tsv` that gives the reason why it is equivalent.
 
-`make ci` (what `.ci/run` runs) took 1,528 s (25.5 minutes) on a clean clone with an empty HOME and an empty compiler cache, on eight cores shared with one layout run: 575 s up to the top-level tests, the two top-level lists side by side, then the 30 planted faults.
+`make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache,
+took 1,344 s (22.4 minutes) on eight cores shared with one layout run: 594 s up to the top-level
+tests, then the two top-level lists side by side and the 30 planted faults.
 
 ## Features
 
@@ -326,4 +328,4 @@ events it sees.
 | formal | `make formal` fails and runs outside CI, and its full run time was not measured on this tree. The bank invariants are proved to depth 24 for every legal environment and to depth 28 under the grant-bound assumptions, and abc pdr decides them neither together nor one at a time within 900 s. A WriteBack completion is first reached in step 27, a dataless CleanUnique grant not by step 37 and a losing CleanUnique not by step 35. The dirty victim write-back, fill SLVERR with a waiter and RETRY-then-CREDIT searches did not finish on this tree. `bank_bound_prove` times out, so the N = 40 grant bound is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
 | protocol models | each `make model` run finishes in under a minute, but the protocol runs enable one of CleanUnique, Evict and silent drops each, so a race between two different ones of them is not checked, and neither model includes maintenance operations; the pipe model has no io requests |
 | planted faults | the 30 drawn rows cover the RAM wrappers, SECDED, data, FIFO, arbiter, memory, MSHR, wait pool, snoop, core link and tag pipe units. svl2_csr, svl2_credit, svl2_quota, svl2_tokens, svl2_repl, svl2_cmo_seq and the io bridge units have no rows yet, because their rows must be drawn by `dv/mutants/draw.py`, whose unit list now includes the maintenance and io units, and that draw has not been made |
-| CI time | `make ci` takes about 25 minutes (figure in Building and testing), but `make coverage` and `make formal`, which belong in CI once every unit runs at the top level, run outside it, because coverage has not completed a run on this tree and formal fails and runs well past the thirty-minute aim on its own |
+| CI time | `make ci` takes about 22 minutes (figure in Building and testing), but `make coverage` and `make formal`, which belong in CI once every unit runs at the top level, run outside it, because coverage has not completed a run on this tree and formal fails and runs well past the thirty-minute aim on its own |
