@@ -53,8 +53,11 @@ Units
      - Wrapper of the seven units below
    * - ``svl2_tagpipe``
      - per bank
-     - Tag and directory RAM, input arbiter, stages S1 to S4 with the decision logic
-       (``svl2_tagpipe_decide``), grant-entry and response-slot counters, reset walk
+     - Tag and directory RAM, stages S1 to S4 and the reset walk. Its parts are the S1 input
+       arbiter with the busy sets (``svl2_tagpipe_arb``), the S3 admission checks
+       (``svl2_tagpipe_admit``), the decision logic (``svl2_tagpipe_decide``), the S4 commands
+       to the other units (``svl2_tagpipe_cmd``) and the grant-entry and response-slot counters
+       (``svl2_tagpipe_slots``)
    * - ``svl2_repl``
      - per bank
      - Victim choice by tree PLRU within the way mask and the pins, occupancy counts

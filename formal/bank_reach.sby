@@ -44,6 +44,10 @@ setundef -anyseq
 ../rtl/svl2_secded_dec.sv
 ../rtl/svl2_repl.sv
 ../rtl/svl2_tagpipe_decide.sv
+../rtl/svl2_tagpipe_arb.sv
+../rtl/svl2_tagpipe_admit.sv
+../rtl/svl2_tagpipe_cmd.sv
+../rtl/svl2_tagpipe_slots.sv
 ../rtl/svl2_tagpipe.sv
 ../rtl/svl2_wait_pool.sv
 ../rtl/svl2_mshr.sv
@@ -64,6 +68,10 @@ svl2_secded_enc.sv
 svl2_secded_dec.sv
 svl2_repl.sv
 svl2_tagpipe_decide.sv
+svl2_tagpipe_arb.sv
+svl2_tagpipe_admit.sv
+svl2_tagpipe_cmd.sv
+svl2_tagpipe_slots.sv
 svl2_tagpipe.sv
 svl2_wait_pool.sv
 svl2_mshr.sv

@@ -24,6 +24,10 @@ rtl/svl2_secded_enc.sv
 rtl/svl2_snoop.sv
 rtl/svl2_sram_1r1w.sv
 rtl/svl2_sram_sp.sv
+rtl/svl2_tagpipe_arb.sv
+rtl/svl2_tagpipe_admit.sv
+rtl/svl2_tagpipe_cmd.sv
+rtl/svl2_tagpipe_slots.sv
 rtl/svl2_tagpipe.sv
 rtl/svl2_tagpipe_decide.sv
 rtl/svl2_tokens.sv

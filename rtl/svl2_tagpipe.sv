@@ -125,10 +125,8 @@ module svl2_tagpipe #(
   localparam int unsigned PlruBits = Cfg.ways - 1;
   localparam int unsigned CoreBits = 2;
   localparam int unsigned PartBits = idx_bits(Cfg.partitions);
-  localparam int unsigned GrantCountBits = $clog2(Cfg.grant_entries + 1);
-  localparam int unsigned RspCountBits = $clog2(Cfg.rsp_slots + 1);
-  // internal passes that may enter s1 in a row before the port goes first
-  localparam int unsigned PortLossBits = $clog2(PortLossLimit + 1);
+  // s2 to s4, the stages that hold a set
+  localparam int unsigned Stages = 3;
 
   typedef struct packed {
     logic [TagBits-1:0]   tag;
@@ -198,10 +196,6 @@ module svl2_tagpipe #(
     logic                 io_base;
   } decision_t;
 
-  function automatic logic [SetBits-1:0] set_of(line_addr_t line);
-    return SetBits'(line >> BankBits);
-  endfunction
-
   function automatic logic [TagBits-1:0] tag_of(line_addr_t line);
     return TagBits'(line >> (BankBits + SetBits));
   endfunction
@@ -226,310 +220,99 @@ module svl2_tagpipe #(
     return mask;
   endfunction
 
-  logic       [GrantCountBits-1:0] grant_cnt_q      [Cfg.cores];
-  logic       [  RspCountBits-1:0] rsp_cnt_q        [Cfg.cores];
-  logic       [  RspCountBits-1:0] io_rsp_cnt_q;
+  logic                                    init_done_q;
+  logic       [  SetBits-1:0]              walk_set_q;
 
-  logic                            init_done_q;
-  logic       [       SetBits-1:0] walk_set_q;
-
-  logic                            s2_valid_q;
-  pipe_op_t                        s2_op_q;
-  svl2_line_t                      s2_line_q;
-  logic       [     LineBytes-1:0] s2_strb_q;
-  logic       [     LineBytes-1:0] s3_strb_q;
-  logic       [     LineBytes-1:0] s4_strb_q;
-  logic                            s3_valid_q;
-  pipe_op_t                        s3_op_q;
-  svl2_line_t                      s3_line_q;
-  tag_row_t                        s3_row_q;
-  logic                            s3_hit_q;
-  logic       [       WayBits-1:0] s3_way_q;
-  way_entry_t                      s3_entry_q;
-  logic                            s3_victim_ok_q;
-  logic                            s3_pin_any_q;
-  logic       [      MshrBits-1:0] s3_pin_holder_q;
-  logic                            s4_valid_q;
-  // s4 keeps the whole op, although replay, rsv, the snoop result and the way end in s3
-  /* verilator lint_off UNUSEDSIGNAL */
-  pipe_op_t                        s4_op_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  svl2_line_t                      s4_line_q;
-  tag_row_t                        s4_row_q;
-  logic       [       WayBits-1:0] s4_way_q;
-  way_entry_t                      s4_entry_q;
-  decision_t                       s4_dec_q;
+  logic                                    s2_valid_q;
+  pipe_op_t                                s2_op_q;
+  svl2_line_t                              s2_line_q;
+  logic       [LineBytes-1:0]              s2_strb_q;
+  logic       [LineBytes-1:0]              s3_strb_q;
+  logic       [LineBytes-1:0]              s4_strb_q;
+  logic                                    s3_valid_q;
+  pipe_op_t                                s3_op_q;
+  svl2_line_t                              s3_line_q;
+  tag_row_t                                s3_row_q;
+  logic                                    s3_hit_q;
+  logic       [  WayBits-1:0]              s3_way_q;
+  way_entry_t                              s3_entry_q;
+  logic                                    s3_victim_ok_q;
+  logic                                    s3_pin_any_q;
+  logic       [ MshrBits-1:0]              s3_pin_holder_q;
+  logic                                    s4_valid_q;
+  pipe_op_t                                s4_op_q;
+  svl2_line_t                              s4_line_q;
+  tag_row_t                                s4_row_q;
+  logic       [  WayBits-1:0]              s4_way_q;
+  way_entry_t                              s4_entry_q;
+  decision_t                               s4_dec_q;
 
   // input arbiter, s1
-  pipe_op_t                        mshr_cand;
-  pipe_op_t                        credit_cand;
-  pipe_op_t                        scrub_cand;
-  pipe_op_t                        port_cand;
-  pipe_op_t                        cmo_cand;
-  logic                            cmo_ok;
-  logic                            take_cmo;
-  logic                            mshr_credit;
-  logic                            credit_pass_slot;
-  logic                            port_credit;
-  logic                            mshr_ok;
-  logic                            credit_pass_ok;
-  logic                            scrub_ok;
-  logic                            port_ok;
-  logic                            take_mshr;
-  logic                            take_credit;
-  logic                            take_scrub;
-  logic                            take_port;
-  logic                            port_first;
-  logic        [PortLossBits-1:0]  port_loss_q;
-  logic                            port_due;
-  logic                            s1_valid;
-  pipe_op_t                        s1_op;
-  svl2_line_t                      s1_line;
-  logic       [     LineBytes-1:0] s1_strb;
+  logic       [Cfg.cores-1:0]              grant_ok;
+  logic       [Cfg.cores-1:0]              rsp_ok;
+  logic                                    io_rsp_ok;
+  logic       [   Stages-1:0]              stage_hold;
+  logic       [   Stages-1:0][SetBits-1:0] stage_set;
+  logic                                    s1_valid;
+  pipe_op_t                                s1_op;
+  svl2_line_t                              s1_line;
+  logic       [LineBytes-1:0]              s1_strb;
 
   // a credit pass holds no set
-  function automatic logic holds_set(logic valid, pipe_kind_e kind, logic [SetBits-1:0] op_set,
-                                     logic [SetBits-1:0] set);
-    return valid && kind != OP_CREDIT && op_set == set;
-  endfunction
+  assign stage_hold = {
+    s4_valid_q && s4_op_q.kind != OP_CREDIT,
+    s3_valid_q && s3_op_q.kind != OP_CREDIT,
+    s2_valid_q && s2_op_q.kind != OP_CREDIT
+  };
+  assign stage_set = {s4_op_q.set, s3_op_q.set, s2_op_q.set};
 
-  function automatic logic set_busy(logic [SetBits-1:0] set);
-    return holds_set(s2_valid_q, s2_op_q.kind, s2_op_q.set, set) ||
-        holds_set(s3_valid_q, s3_op_q.kind, s3_op_q.set, set) ||
-        holds_set(s4_valid_q, s4_op_q.kind, s4_op_q.set, set);
-  endfunction
-
-  function automatic logic credit_ok(logic [CoreBits-1:0] core, logic need_grant, logic need_rsp);
-    logic ok;
-    ok = 1'b1;
-    for (int unsigned c = 0; c < Cfg.cores; c++) begin
-      if (core == CoreBits'(c)) begin
-        ok = (!need_grant || grant_cnt_q[c] != '0) && (!need_rsp || rsp_cnt_q[c] != '0);
-      end
-    end
-    return ok;
-  endfunction
-
-  // the io bridge takes no grant entry, only its response slot
-  function automatic logic io_slot_ok(logic need_rsp);
-    return !need_rsp || io_rsp_cnt_q != '0;
-  endfunction
-
-  function automatic logic is_io_src(requester_t src);
-    return (Cfg.io_enable != 0) && (src == requester_t'(RequesterIo));
-  endfunction
-
-  always_comb begin
-    logic is_core;
-    logic is_io;
-    logic is_write;
-    logic is_io_write;
-
-    is_core = (mshr_op_i.req.src < requester_t'(Cfg.cores));
-    is_io = is_io_src(mshr_op_i.req.src);
-    mshr_cand = '0;
-    mshr_cand.kind = mshr_op_i.kind;
-    mshr_cand.req = mshr_op_i.req;
-    if (mshr_op_i.kind == OP_VREAD) begin
-      mshr_cand.req.line = mshr_op_i.victim_line;
-    end
-    mshr_cand.set = set_of(mshr_cand.req.line);
-    mshr_cand.mshr = mshr_op_i.mshr[MshrBits-1:0];
-    mshr_cand.replay = mshr_op_i.replay;
-    mshr_cand.rsv = mshr_op_i.rsv;
-    mshr_cand.credited = (mshr_op_i.kind == OP_REQ) && mshr_op_i.req.credited;
-
-    // a waiting io write is replayed without its data, which s2 reads from the io bridge
-    if (mshr_op_i.kind == OP_REQ && is_io && mshr_op_i.req.op == REQ_IO_WRITE) begin
-      mshr_cand.kind = OP_IO_WRITE;
-      mshr_cand.io_fetch = 1'b1;
-    end
-    mshr_cand.is_core = is_core;
-    mshr_cand.core = mshr_op_i.req.src[CoreBits-1:0];
-    mshr_cand.rsv_grant = mshr_op_i.rsv && is_core;
-    mshr_cand.rsv_rsp = mshr_op_i.rsv && (is_core || is_io);
-    mshr_cand.is_io = is_io;
-    mshr_cand.snp_keep = mshr_op_i.snp_keep[Cfg.cores-1:0];
-    mshr_cand.snp_dirty = mshr_op_i.snp_dirty;
-    mshr_cand.way = mshr_op_i.way[WayBits-1:0];
-    mshr_cand.wbuf = mshr_op_i.wbuf;
-    if (mshr_op_i.kind == OP_REQ && mshr_op_i.req.src == requester_t'(RequesterCmo)) begin
-      mshr_cand.kind = OP_CMO;
-    end
-
-    is_core = (credit_src_i < requester_t'(Cfg.cores));
-    is_io = is_io_src(credit_src_i);
-    credit_cand = '0;
-    credit_cand.kind = OP_CREDIT;
-    credit_cand.req.src = credit_src_i;
-    credit_cand.req.part = credit_part_i;
-    credit_cand.rsv = is_core;
-    credit_cand.is_core = is_core;
-    credit_cand.core = credit_src_i[CoreBits-1:0];
-    credit_cand.rsv_rsp = is_core || is_io;
-    credit_cand.is_io = is_io;
-
-    scrub_cand = '0;
-    scrub_cand.kind = OP_SCRUB;
-    scrub_cand.req.line = make_line('0, scrub_set_i);
-    scrub_cand.set = scrub_set_i;
-    scrub_cand.way = scrub_way_i;
-
-    is_core = (port_op_i.req.src < requester_t'(Cfg.cores));
-    is_io = is_io_src(port_op_i.req.src);
-    is_write = (port_op_i.req.op == REQ_WRITE_BACK) || (port_op_i.req.op == REQ_EVICT);
-    is_io_write = is_io && (port_op_i.req.op == REQ_IO_WRITE);
-    port_cand = '0;
-    port_cand.kind = is_write ? OP_WRITE : (is_io_write ? OP_IO_WRITE : OP_REQ);
-    port_cand.req = port_op_i.req;
-    port_cand.set = set_of(port_op_i.req.line);
-    port_cand.rsv = is_core;
-    port_cand.credited = !is_write && port_op_i.req.credited;
-    port_cand.fresh = !is_write && !port_op_i.req.credited;
-    port_cand.is_core = is_core;
-    port_cand.core = port_op_i.req.src[CoreBits-1:0];
-    port_cand.rsv_grant = is_core && !is_write;
-    port_cand.rsv_rsp = is_core;
-
-    // io
-    port_cand.rsv = port_cand.rsv || is_io;
-    port_cand.rsv_rsp = port_cand.rsv_rsp || is_io;
-    port_cand.is_io = is_io;
-    port_cand.io_full = is_io_write && (port_op_i.strb == '1);
-  end
-
-  // maintenance step; a step by way learns its line from the row in s2
-  always_comb begin
-    svl2_cmo_txn_t cmo_txn;
-    cmo_txn = '0;
-    cmo_txn.op = cmo_step_i.op;
-    cmo_txn.by_way = cmo_step_i.by_way;
-    cmo_cand = '0;
-    cmo_cand.kind = OP_CMO;
-    cmo_cand.req.src = requester_t'(RequesterCmo);
-    cmo_cand.req.txn = txn_id_t'(cmo_txn);
-    cmo_cand.req.part = cmo_step_i.part;
-    cmo_cand.req.credited = cmo_step_i.credited;
-    if (cmo_step_i.by_way) begin
-      cmo_cand.set = SetBits'(cmo_step_i.set);
-      cmo_cand.req.line = make_line('0, SetBits'(cmo_step_i.set));
-    end else begin
-      cmo_cand.set = set_of(cmo_step_i.line);
-      cmo_cand.req.line = cmo_step_i.line;
-    end
-    cmo_cand.way = WayBits'(cmo_step_i.way);
-    cmo_cand.credited = cmo_step_i.credited;
-    cmo_cand.fresh = !cmo_step_i.credited;
-  end
-
-  // mshr op, then maintenance step, then credit pass, then scrub, then port; an op on a set in
-  // s2 to s4 waits. After PortLossLimit internal passes in a row the port goes first when it
-  // has an op.
-  assign mshr_credit = mshr_cand.is_io ? io_slot_ok(
-      mshr_cand.rsv_rsp
-  ) : credit_ok(
-      mshr_cand.core, mshr_cand.rsv_grant, mshr_cand.rsv_rsp
+  svl2_tagpipe_arb #(
+      .Cfg      (Cfg),
+      .Bank     (Bank),
+      .pipe_op_t(pipe_op_t)
+  ) u_arb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_q),
+      .port_op_valid_i (port_op_valid_i),
+      .port_op_i       (port_op_i),
+      .port_op_ready_o (port_op_ready_o),
+      .mshr_op_valid_i (mshr_op_valid_i),
+      .mshr_op_i       (mshr_op_i),
+      .mshr_op_ready_o (mshr_op_ready_o),
+      .cmo_step_valid_i(cmo_step_valid_i),
+      .cmo_step_i      (cmo_step_i),
+      .cmo_step_ready_o(cmo_step_ready_o),
+      .credit_valid_i  (credit_valid_i),
+      .credit_part_i   (credit_part_i),
+      .credit_src_i    (credit_src_i),
+      .credit_ready_o  (credit_ready_o),
+      .credit_requeue_o(credit_requeue_o),
+      .scrub_valid_i   (scrub_valid_i),
+      .scrub_set_i     (scrub_set_i),
+      .scrub_way_i     (scrub_way_i),
+      .scrub_line_i    (scrub_line_i),
+      .scrub_ready_o   (scrub_ready_o),
+      .grant_ok_i      (grant_ok),
+      .rsp_ok_i        (rsp_ok),
+      .io_rsp_ok_i     (io_rsp_ok),
+      .stage_hold_i    (stage_hold),
+      .stage_set_i     (stage_set),
+      .busy_set_valid_o(busy_set_valid_o),
+      .busy_set_o      (busy_set_o),
+      .s1_valid_o      (s1_valid),
+      .s1_op_o         (s1_op),
+      .s1_line_o       (s1_line),
+      .s1_strb_o       (s1_strb)
   );
-  assign credit_pass_slot = credit_cand.is_io ? io_slot_ok(
-      credit_cand.rsv_rsp
-  ) : credit_ok(
-      credit_cand.core, 1'b0, credit_cand.rsv_rsp
-  );
-  assign port_credit = port_cand.is_io ? io_slot_ok(
-      port_cand.rsv_rsp
-  ) : credit_ok(
-      port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp
-  );
-  assign mshr_ok = init_done_q && mshr_op_valid_i && !set_busy(mshr_cand.set) && mshr_credit;
-  assign credit_pass_ok = init_done_q && credit_valid_i && credit_pass_slot;
-  assign scrub_ok = init_done_q && scrub_valid_i && !set_busy(scrub_cand.set);
-  assign port_ok = init_done_q && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
-  assign cmo_ok = init_done_q && cmo_step_valid_i && !set_busy(cmo_cand.set);
-  assign port_due = (port_loss_q == PortLossBits'(PortLossLimit));
-  assign port_first = port_due && port_ok;
-  assign take_mshr = mshr_ok && !port_first;
-  assign take_cmo = cmo_ok && !mshr_ok && !port_first;
-  assign take_credit = credit_pass_ok && !mshr_ok && !cmo_ok && !port_first;
-  assign take_scrub = scrub_ok && !mshr_ok && !cmo_ok && !credit_pass_ok && !port_first;
-  assign take_port = port_ok &&
-      (port_first || (!mshr_ok && !cmo_ok && !credit_pass_ok && !scrub_ok));
-  assign mshr_op_ready_o = take_mshr;
-  assign cmo_step_ready_o = take_cmo;
-  assign credit_ready_o = take_credit;
-  assign scrub_ready_o = take_scrub;
-  assign port_op_ready_o = take_port;
-  assign s1_valid = take_mshr || take_cmo || take_credit || take_scrub || take_port;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_loss_q <= '0;
-    end else if (take_port) begin
-      port_loss_q <= '0;
-    end else if ((take_mshr || take_cmo || take_credit || take_scrub) && !port_due) begin
-      port_loss_q <= port_loss_q + 1'b1;
-    end
-  end
-
-  // a credited request keeps its reservation while it waits, and the wait entry that it
-  // leaves here is reserved again
-  assign credit_requeue_o = take_mshr && mshr_cand.credited;
-
-  always_comb begin
-    if (take_mshr) begin
-      s1_op   = mshr_cand;
-      s1_line = mshr_op_i.line_data;
-    end else if (take_cmo) begin
-      s1_op   = cmo_cand;
-      s1_line = '0;
-    end else if (take_credit) begin
-      s1_op   = credit_cand;
-      s1_line = '0;
-    end else if (take_scrub) begin
-      s1_op   = scrub_cand;
-      s1_line = scrub_line_i;
-    end else begin
-      s1_op   = port_cand;
-      s1_line = port_op_i.line_data;
-    end
-  end
-
-  // io write strobes travel beside the line
-  assign s1_strb = (take_port && port_cand.kind == OP_IO_WRITE) ? port_op_i.strb : '0;
-
-  // busy sets
-  // While the port is due, entry 0 is left empty so that the port's offer does not depend on
-  // the internal op, which then enters only if the port has nothing to offer.
-  always_comb begin
-    busy_set_valid_o = {
-      s4_valid_q && s4_op_q.kind != OP_CREDIT,
-      s3_valid_q && s3_op_q.kind != OP_CREDIT,
-      s2_valid_q && s2_op_q.kind != OP_CREDIT,
-      !port_due && (mshr_ok || cmo_ok || (scrub_ok && !credit_pass_ok))
-    };
-    busy_set_o = '0;
-    if (mshr_ok) begin
-      busy_set_o[0] = 16'(mshr_cand.set);
-    end else if (cmo_ok) begin
-      busy_set_o[0] = 16'(cmo_cand.set);
-    end else begin
-      busy_set_o[0] = 16'(scrub_cand.set);
-    end
-    busy_set_o[1] = 16'(s2_op_q.set);
-    busy_set_o[2] = 16'(s3_op_q.set);
-    busy_set_o[3] = 16'(s4_op_q.set);
-  end
 
   // kept apart from busy_set_o, whose entry 0 depends on the offered mshr op
   always_comb begin
-    stage_set_valid_o = {
-      s4_valid_q && s4_op_q.kind != OP_CREDIT,
-      s3_valid_q && s3_op_q.kind != OP_CREDIT,
-      s2_valid_q && s2_op_q.kind != OP_CREDIT
-    };
+    stage_set_valid_o = stage_hold;
     stage_set_o = '0;
-    stage_set_o[0] = 16'(s2_op_q.set);
-    stage_set_o[1] = 16'(s3_op_q.set);
-    stage_set_o[2] = 16'(s4_op_q.set);
+    for (int unsigned s = 0; s < Stages; s++) begin
+      stage_set_o[s] = 16'(stage_set[s]);
+    end
   end
 
   // reset walk
@@ -660,11 +443,10 @@ module svl2_tagpipe #(
   logic                       s3_wait_free;
   logic                       s3_part_ok;
   logic                       s3_token_ok;
+  // the refusal for retry pressure is read only by the coverage points
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                       s3_gate;
-  logic                       s4_plain;
-  logic                       s4_credited;
-  logic                       mshr_avail;
-  logic                       wait_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [Cfg.cores-1:0] s3_self;
   way_entry_t                 s3_new_entry;
   logic                       s3_upd_install;
@@ -683,28 +465,34 @@ module svl2_tagpipe #(
   /* verilator lint_on UNUSEDSIGNAL */
   assign s3_cmo_txn = svl2_cmo_txn_t'(s3_op_q.req.txn);
 
-  // S4 takes or gives back an mshr or a wait entry this cycle that the registered counts do
-  // not show yet. A credited request uses its reservation, keeps it while it waits and
-  // gives back what it did not use.
-  assign s4_credited = s4_valid_q && s4_op_q.credited;
-  assign s4_plain = s4_valid_q && !s4_op_q.credited;
-  assign mshr_avail = (MshrCountBits + 1)'(free_mshr_count_i) +
-      (MshrCountBits + 1)'(s4_credited && !s4_dec_q.alloc && !s4_dec_q.wait_valid) >
-      (MshrCountBits + 1)'(rsv_mshr_count_i) + (MshrCountBits + 1)'(s4_plain && s4_dec_q.alloc);
-  assign wait_avail = (WaitCountBits + 1)'(free_wait_count_i) +
-      (WaitCountBits + 1)'(s4_credited && !s4_dec_q.wait_valid) >
-      (WaitCountBits + 1)'(rsv_wait_count_i) +
-      (WaitCountBits + 1)'(s4_plain && s4_dec_q.wait_valid);
-
-  // A new request of a partition whose retries wait too long gets no mshr, wait entry or
-  // token, so that the credits are served first. A credited request is always admitted.
-  assign s3_gate = s3_op_q.fresh && retry_gate_i[s3_op_q.req.part[PartBits-1:0]];
-  assign s3_mshr_free = s3_op_q.credited || (mshr_avail && !s3_gate);
-  assign s3_wait_free = s3_op_q.credited ||
-      (wait_avail && !s3_gate && !(s3_op_q.fresh && wait_hold_i));
-  assign s3_part_ok = s3_op_q.credited ||
-      (part_admit_i[s3_op_q.req.part[PartBits-1:0]] && !s3_gate);
-  assign s3_token_ok = s3_op_q.credited || (token_ok_i[s3_op_q.req.part[PartBits-1:0]] && !s3_gate);
+  svl2_tagpipe_admit #(
+      .Cfg      (Cfg),
+      .pipe_op_t(pipe_op_t)
+  ) u_admit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s3_valid_i       (s3_valid_q),
+      .s3_op_i          (s3_op_q),
+      .s3_hit_i         (s3_hit_q),
+      .s4_valid_i       (s4_valid_q),
+      .s4_credited_i    (s4_op_q.credited),
+      .s4_alloc_i       (s4_dec_q.alloc),
+      .s4_wait_i        (s4_dec_q.wait_valid),
+      .free_mshr_count_i(free_mshr_count_i),
+      .free_wait_count_i(free_wait_count_i),
+      .rsv_mshr_count_i (rsv_mshr_count_i),
+      .rsv_wait_count_i (rsv_wait_count_i),
+      .part_admit_i     (part_admit_i),
+      .token_ok_i       (token_ok_i),
+      .retry_gate_i     (retry_gate_i),
+      .wait_hold_i      (wait_hold_i),
+      .gate_o           (s3_gate),
+      .mshr_free_o      (s3_mshr_free),
+      .wait_free_o      (s3_wait_free),
+      .part_ok_o        (s3_part_ok),
+      .token_ok_o       (s3_token_ok),
+      .adm_s3_o         (adm_s3_o)
+  );
 
   svl2_tagpipe_decide #(
       .Cfg(Cfg)
@@ -865,266 +653,78 @@ module svl2_tagpipe #(
     end
   end
 
-  // maintenance step in s4
-  /* verilator lint_off UNUSEDSIGNAL */
-  svl2_cmo_txn_t s4_cmo_txn;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          s4_cmo;
-  logic          s4_cmo_clean;
-  logic          s4_cmo_keep;
-  logic          s4_cmo_rsp;
-
-  assign s4_cmo_txn = svl2_cmo_txn_t'(s4_op_q.req.txn);
-  assign s4_cmo = s4_op_q.kind == OP_CMO;
-  assign s4_cmo_clean = s4_cmo && s4_cmo_txn.op == CMO_CLEAN;
-  assign s4_cmo_keep = s4_cmo_txn.op != CMO_INV;
-  assign s4_cmo_rsp = s4_valid_q && s4_dec_q.rsp_valid &&
-      s4_op_q.req.src == requester_t'(RequesterCmo);
-
   // s4: commands
-  logic       [ MshrBits-1:0] s4_mshr;
-  logic       [Cfg.cores-1:0] s4_victim_targets;
-  line_addr_t                 s4_line;
-  line_addr_t                 s4_victim_line;
+  line_addr_t s4_victim_line;
 
-  assign s4_mshr = s4_dec_q.alloc ? alloc_idx_i : s4_op_q.mshr;
-  assign s4_victim_targets = (s4_dec_q.victim_valid && !s4_cmo_clean) ? s4_entry_q.pres : '0;
   assign s4_victim_line = make_line(s4_entry_q.tag, s4_op_q.set);
-  assign s4_line = (s4_op_q.kind == OP_SCRUB) ? s4_victim_line : s4_op_q.req.line;
 
-  always_comb begin
-    mshr_cmd_valid_o = s4_valid_q && (s4_dec_q.alloc || s4_dec_q.takeover || s4_dec_q.wait_valid ||
-        s4_dec_q.done || s4_dec_q.deferred || s4_dec_q.replay_done);
-    mshr_cmd_o = '0;
-    mshr_cmd_o.alloc = s4_dec_q.alloc;
-    mshr_cmd_o.takeover = s4_dec_q.takeover;
-    mshr_cmd_o.mshr = MaxMshrIdBits'(s4_mshr);
-    mshr_cmd_o.req = s4_op_q.req;
-    mshr_cmd_o.way = 16'(s4_way_q);
-    mshr_cmd_o.needs_fill = s4_dec_q.needs_fill;
-    mshr_cmd_o.needs_snoop = s4_dec_q.needs_snoop;
-    mshr_cmd_o.victim_valid = s4_dec_q.victim_valid;
-    mshr_cmd_o.victim_line = s4_victim_line;
-    mshr_cmd_o.victim_part = s4_entry_q.part;
-    mshr_cmd_o.victim_needs_wbuf = s4_entry_q.dirty || s4_entry_q.excl;
-    mshr_cmd_o.victim_dirty = s4_entry_q.dirty;
-    mshr_cmd_o.victim_needs_snoop = (s4_entry_q.pres != '0);
-    mshr_cmd_o.victim_pres = MaxCores'(s4_entry_q.pres);
-    mshr_cmd_o.victim_excl = s4_entry_q.excl;
-    if (!s4_dec_q.victim_valid) begin
-      mshr_cmd_o.victim_line = '0;
-      mshr_cmd_o.victim_part = '0;
-      mshr_cmd_o.victim_needs_wbuf = 1'b0;
-      mshr_cmd_o.victim_dirty = 1'b0;
-      mshr_cmd_o.victim_needs_snoop = 1'b0;
-      mshr_cmd_o.victim_pres = '0;
-      mshr_cmd_o.victim_excl = 1'b0;
-    end
-    mshr_cmd_o.wait_valid = s4_dec_q.wait_valid;
-    mshr_cmd_o.wait_kind = s4_dec_q.wait_kind;
-    mshr_cmd_o.wait_holder = MaxMshrIdBits'(s4_dec_q.wait_holder);
-    mshr_cmd_o.done = s4_dec_q.done;
-    mshr_cmd_o.deferred = s4_dec_q.deferred;
-    mshr_cmd_o.replay_done = s4_dec_q.replay_done;
-    mshr_cmd_o.kind = s4_op_q.kind;
+  svl2_tagpipe_cmd #(
+      .Cfg        (Cfg),
+      .Bank       (Bank),
+      .pipe_op_t  (pipe_op_t),
+      .decision_t (decision_t),
+      .way_entry_t(way_entry_t)
+  ) u_cmd (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s4_valid_i        (s4_valid_q),
+      .s4_op_i           (s4_op_q),
+      .s4_dec_i          (s4_dec_q),
+      .s4_entry_i        (s4_entry_q),
+      .s4_way_i          (s4_way_q),
+      .s4_victim_line_i  (s4_victim_line),
+      .s4_line_i         (s4_line_q),
+      .s4_strb_i         (s4_strb_q),
+      .alloc_idx_i       (alloc_idx_i),
+      .mshr_cmd_valid_o  (mshr_cmd_valid_o),
+      .mshr_cmd_o        (mshr_cmd_o),
+      .grant_free_idx_i  (grant_free_idx_i),
+      .snoop_cmd_o       (snoop_cmd_o),
+      .grant_wr_valid_o  (grant_wr_valid_o),
+      .grant_wr_core_o   (grant_wr_core_o),
+      .grant_wr_entry_o  (grant_wr_entry_o),
+      .grant_wr_line_o   (grant_wr_line_o),
+      .data_cmd_valid_o  (data_cmd_valid_o),
+      .data_cmd_o        (data_cmd_o),
+      .wr_outcome_valid_o(wr_outcome_valid_o),
+      .wr_outcome_o      (wr_outcome_o),
+      .wr_outcome_core_o (wr_outcome_core_o),
+      .cmo_rsp_valid_o   (cmo_rsp_valid_o),
+      .cmo_rsp_o         (cmo_rsp_o),
+      .miss_valid_o      (miss_valid_o),
+      .miss_part_o       (miss_part_o),
+      .retry_valid_o     (retry_valid_o),
+      .retry_part_o      (retry_part_o),
+      .retry_src_o       (retry_src_o),
+      .adm_s4_o          (adm_s4_o)
+  );
 
-    // io write: the line and strobes go to the mshr, which merges them over the old data
-    mshr_cmd_o.io_write = (s4_op_q.kind == OP_IO_WRITE);
-    mshr_cmd_o.io_install = s4_dec_q.io_install;
-    mshr_cmd_o.io_base = s4_dec_q.io_base;
-    if (s4_op_q.kind == OP_IO_WRITE) begin
-      mshr_cmd_o.io_strb = s4_strb_q;
-      mshr_cmd_o.io_line = s4_line_q;
-    end
+  // grant entries and response slots
+  svl2_tagpipe_slots #(
+      .Cfg      (Cfg),
+      .pipe_op_t(pipe_op_t)
+  ) u_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .s1_valid_i  (s1_valid),
+      .s1_op_i     (s1_op),
+      .s4_valid_i  (s4_valid_q),
+      .s4_op_i     (s4_op_q),
+      .s4_grant_i  (s4_dec_q.grant),
+      .s4_rsp_i    (s4_dec_q.rsp_valid),
+      .ack_free_i  (ack_free_i),
+      .rsp_pop_i   (rsp_pop_i),
+      .io_rsp_pop_i(io_rsp_pop_i),
+      .grant_ok_o  (grant_ok),
+      .rsp_ok_o    (rsp_ok),
+      .io_rsp_ok_o (io_rsp_ok)
+  );
 
-    // a maintenance transaction keeps its own line as the victim record; INV drops the data,
-    // and CLEAN snoops through the request path and leaves the line in place
-    if (s4_cmo && s4_dec_q.victim_valid) begin
-      mshr_cmd_o.victim_needs_wbuf = s4_cmo_keep && (s4_entry_q.dirty || s4_entry_q.excl);
-      mshr_cmd_o.victim_dirty = s4_cmo_keep && s4_entry_q.dirty;
-      mshr_cmd_o.victim_excl = s4_cmo_keep && s4_entry_q.excl;
-      mshr_cmd_o.victim_needs_snoop = (s4_victim_targets != '0);
-      mshr_cmd_o.victim_pres = MaxCores'(s4_victim_targets);
-    end
-  end
-
-  // maintenance step outcome
-  always_comb begin
-    cmo_rsp_valid_o = s4_cmo_rsp;
-    cmo_rsp_o = '0;
-    cmo_rsp_o.op = s4_dec_q.rsp_op;
-    cmo_rsp_o.part = s4_op_q.req.part;
-    cmo_rsp_o.cmo = s4_cmo_txn.op;
-    cmo_rsp_o.line = s4_op_q.req.line;
-  end
-
-  always_comb begin
-    snoop_cmd_o = '0;
-    snoop_cmd_o.valid = s4_valid_q && ((s4_dec_q.needs_snoop && s4_dec_q.snoop_targets != '0) ||
-        s4_victim_targets != '0);
-    snoop_cmd_o.mshr = MaxMshrIdBits'(s4_mshr);
-    snoop_cmd_o.line = s4_op_q.req.line;
-    snoop_cmd_o.op = s4_dec_q.snoop_op;
-    snoop_cmd_o.targets = MaxCores'(s4_dec_q.needs_snoop ? s4_dec_q.snoop_targets : '0);
-    snoop_cmd_o.victim_valid = (s4_victim_targets != '0);
-    snoop_cmd_o.victim_line = (s4_victim_targets != '0) ? s4_victim_line : '0;
-    snoop_cmd_o.victim_targets = MaxCores'(s4_victim_targets);
-  end
-
-  // grant entry: the snoop unit's lowest free entry, which the reservation guarantees
-  logic [GrantBits-1:0] s4_grant_entry;
-
-  always_comb begin
-    s4_grant_entry = '0;
-    for (int unsigned c = 0; c < Cfg.cores; c++) begin
-      if (s4_op_q.core == CoreBits'(c)) begin
-        s4_grant_entry = grant_free_idx_i[c];
-      end
-    end
-  end
-
-  assign grant_wr_valid_o = s4_valid_q && s4_dec_q.grant && s4_op_q.is_core;
-  assign grant_wr_core_o  = s4_op_q.core;
-  assign grant_wr_entry_o = s4_grant_entry;
-  assign grant_wr_line_o  = s4_op_q.req.line;
-
-  always_comb begin
-    data_cmd_valid_o = s4_valid_q &&
-        (s4_dec_q.data_kind != DATA_NONE || (s4_dec_q.rsp_valid && !s4_cmo_rsp));
-    data_cmd_o = '0;
-    data_cmd_o.kind = s4_dec_q.data_kind;
-    data_cmd_o.set = 16'(s4_op_q.set);
-    data_cmd_o.way = 16'(s4_way_q);
-    data_cmd_o.line = s4_line;
-    data_cmd_o.wdata = s4_line_q;
-    data_cmd_o.rsp_valid = s4_dec_q.rsp_valid && !s4_cmo_rsp;
-    data_cmd_o.rsp_dest = s4_op_q.req.src;
-    data_cmd_o.rsp.op = s4_dec_q.rsp_op;
-    data_cmd_o.rsp.txn = s4_op_q.req.txn;
-    data_cmd_o.rsp.grant.bank = 1'(Bank);
-    data_cmd_o.rsp.grant.entry = MaxGrantIdBits'(s4_grant_entry);
-    data_cmd_o.rsp.part = s4_op_q.req.part;
-    data_cmd_o.rsp.has_data = s4_dec_q.rsp_has_data;
-    data_cmd_o.wbuf_valid = (s4_op_q.kind == OP_VREAD);
-    data_cmd_o.wbuf = s4_op_q.wbuf;
-    data_cmd_o.io_base_valid = s4_dec_q.io_base;
-    data_cmd_o.io_base_mshr = MaxMshrIdBits'(s4_mshr);
-  end
-
-  assign wr_outcome_valid_o = s4_valid_q && s4_dec_q.wr_valid;
-  assign wr_outcome_o = s4_dec_q.wr_outcome;
-  assign wr_outcome_core_o = s4_op_q.core;
-
-  assign miss_valid_o = s4_valid_q && (s4_dec_q.alloc || s4_dec_q.takeover) && s4_dec_q.needs_fill;
-  assign miss_part_o = s4_op_q.req.part;
-  assign retry_valid_o = s4_valid_q && s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY;
-  assign retry_part_o = s4_op_q.req.part;
-  assign retry_src_o = s4_op_q.req.src;
-
-  // admission events for the credit, quota and token units
-  always_comb begin
-    adm_s4_o = '0;
-    if (s4_valid_q) begin
-      adm_s4_o.credited = s4_op_q.credited;
-      adm_s4_o.alloc = s4_dec_q.alloc;
-      adm_s4_o.takeover = s4_dec_q.takeover;
-      adm_s4_o.wait_entry = s4_dec_q.wait_valid;
-      adm_s4_o.fill = (s4_dec_q.alloc || s4_dec_q.takeover) && s4_dec_q.needs_fill;
-      adm_s4_o.done = s4_dec_q.done;
-      adm_s4_o.no_token = s4_op_q.credited && !credit_needs_token(s4_op_q.req.src);
-      adm_s4_o.mshr = MaxMshrIdBits'(s4_mshr);
-      adm_s4_o.part = s4_op_q.req.part;
-    end
-    adm_s3_o = '0;
-    if (s3_valid_q && (s3_op_q.kind inside {OP_REQ, OP_CMO, OP_IO_WRITE}) && !s3_op_q.credited &&
-        !s3_gate) begin
-      adm_s3_o.alloc = 1'b1;
-      adm_s3_o.wait_entry = !(s3_op_q.fresh && wait_hold_i);
-      adm_s3_o.fill = !s3_hit_q && (s3_op_q.kind == OP_REQ ||
-          (s3_op_q.kind == OP_IO_WRITE && !s3_op_q.io_full));
-      adm_s3_o.part = s3_op_q.req.part;
-    end
-  end
-
-  // grant entry and response slot counters
-  logic [Cfg.cores-1:0] s1_rsv_grant;
-  logic [Cfg.cores-1:0] s1_rsv_rsp;
-  logic [Cfg.cores-1:0] s4_rel_grant;
-  logic [Cfg.cores-1:0] s4_rel_rsp;
-
-  always_comb begin
-    logic [Cfg.cores-1:0] s1_self;
-    logic [Cfg.cores-1:0] s4_self;
-    s1_self = core_mask(s1_op.is_core, s1_op.core);
-    s4_self = core_mask(s4_op_q.is_core, s4_op_q.core);
-    s1_rsv_grant = (s1_valid && s1_op.rsv_grant) ? s1_self : '0;
-    s1_rsv_rsp = (s1_valid && s1_op.rsv_rsp) ? s1_self : '0;
-    s4_rel_grant = (s4_valid_q && s4_op_q.rsv_grant && !s4_dec_q.grant) ? s4_self : '0;
-    s4_rel_rsp = (s4_valid_q && s4_op_q.rsv_rsp && !s4_dec_q.rsp_valid) ? s4_self : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < Cfg.cores; c++) begin
-        grant_cnt_q[c] <= GrantCountBits'(Cfg.grant_entries);
-        rsp_cnt_q[c]   <= RspCountBits'(Cfg.rsp_slots);
-      end
-    end else begin
-      for (int unsigned c = 0; c < Cfg.cores; c++) begin
-        grant_cnt_q[c] <= grant_cnt_q[c] - GrantCountBits'(s1_rsv_grant[c]) +
-            GrantCountBits'(s4_rel_grant[c]) + GrantCountBits'(ack_free_i[c]);
-        rsp_cnt_q[c] <= rsp_cnt_q[c] - RspCountBits'(s1_rsv_rsp[c]) +
-            RspCountBits'(s4_rel_rsp[c]) + RspCountBits'(rsp_pop_i[c]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < Cfg.cores; c++) begin
-      grant_ok_o[c] = (grant_cnt_q[c] != '0);
-      rsp_ok_o[c]   = (rsp_cnt_q[c] != '0);
-    end
-  end
-
-  // io response slots
-  logic io_rsv_rsp;
-  logic io_rel_rsp;
-
-  assign io_rsv_rsp = s1_valid && s1_op.rsv_rsp && s1_op.is_io;
-  assign io_rel_rsp = s4_valid_q && s4_op_q.rsv_rsp && s4_op_q.is_io && !s4_dec_q.rsp_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_rsp_cnt_q <= RspCountBits'(Cfg.rsp_slots);
-    end else begin
-      io_rsp_cnt_q <= io_rsp_cnt_q - RspCountBits'(io_rsv_rsp) + RspCountBits'(io_rel_rsp) +
-          RspCountBits'(io_rsp_pop_i);
-    end
-  end
-
-  assign io_rsp_ok_o = (io_rsp_cnt_q != '0);
+  assign grant_ok_o  = grant_ok;
+  assign rsp_ok_o    = rsp_ok;
+  assign io_rsp_ok_o = io_rsp_ok;
 
 `ifndef SYNTHESIS
-  logic [Cfg.cores-1:0] s4_self_a;
-  assign s4_self_a = core_mask(s4_op_q.is_core, s4_op_q.core);
-
-  // port arbitration bound: a port op that could enter loses s1 at most PortLossLimit times
-  logic [PortLossBits:0] port_lost_a;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_lost_a <= '0;
-    end else if (take_port) begin
-      port_lost_a <= '0;
-    end else if (port_ok && port_lost_a <= (PortLossBits + 1)'(PortLossLimit)) begin
-      port_lost_a <= port_lost_a + 1'b1;
-    end
-  end
-  port_loss_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      port_ok |-> port_lost_a < (PortLossBits + 1)'(PortLossLimit) || take_port);
-
-  no_op_before_init_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !s1_valid);
   logic s2_holds_set_a;
   logic s3_holds_set_a;
   logic s4_holds_set_a;
@@ -1136,28 +736,6 @@ module svl2_tagpipe #(
       !(s2_holds_set_a && s3_holds_set_a && s2_op_q.set == s3_op_q.set) &&
       !(s2_holds_set_a && s4_holds_set_a && s2_op_q.set == s4_op_q.set) &&
       !(s3_holds_set_a && s4_holds_set_a && s3_op_q.set == s4_op_q.set));
-  credited_never_retried_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.credited |-> !(s4_dec_q.rsp_valid && s4_dec_q.rsp_op == RSP_RETRY));
-  credit_pass_answered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.kind == OP_CREDIT |-> s4_dec_q.rsp_valid &&
-      s4_dec_q.rsp_op == RSP_CREDIT && !s4_dec_q.upd_en && !s4_dec_q.touch);
-  grant_has_reservation_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> s4_op_q.rsv_grant && s4_op_q.rsv_rsp);
-  rsp_has_reservation_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.rsp_valid && (s4_op_q.is_core || s4_op_q.is_io) |-> s4_op_q.rsv_rsp);
-  alloc_has_free_mshr_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.alloc |-> free_mshr_count_i != '0);
-  wait_has_free_entry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.wait_valid |-> free_wait_count_i != '0);
-  fill_way_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.kind == OP_FILL |-> !s4_entry_q.valid);
   completion_hits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_op_q.kind == OP_SNPDONE || s3_op_q.kind == OP_GRANT) |-> s3_hit_q);
@@ -1165,87 +743,12 @@ module svl2_tagpipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_op_q.kind == OP_GRANT || (s3_op_q.kind == OP_REQ && s3_op_q.replay))
       |-> s3_op_q.rsv);
-  exclusive_single_owner_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.upd_en && s4_dec_q.upd_entry.valid && s4_dec_q.upd_entry.excl
-      |-> $onehot(
-      s4_dec_q.upd_entry.pres
-  ));
-  grant_writes_own_entry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_dec_q.grant && s4_op_q.is_core |-> (s4_dec_q.upd_entry.pres & s4_self_a) != '0);
-  // maintenance steps
-  localparam int unsigned CmoStepGap = 8;
-  logic [$clog2(CmoStepGap)-1:0] cmo_gap_a;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmo_gap_a <= '0;
-    end else if (take_cmo) begin
-      cmo_gap_a <= $clog2(CmoStepGap)'(CmoStepGap - 1);
-    end else if (cmo_gap_a != '0) begin
-      cmo_gap_a <= cmo_gap_a - 1'b1;
-    end
-  end
-
-  cmo_one_slot_in_eight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_cmo |-> cmo_gap_a == '0);
-  cmo_step_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmo_step_valid_i && !cmo_step_ready_o |=> cmo_step_valid_i && $stable(
-      cmo_step_i
-  ));
-  cmo_rsp_kind_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmo_rsp_valid_o |-> cmo_rsp_o.op inside {RSP_COMP, RSP_RETRY, RSP_CREDIT});
-  cmo_step_no_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.req.src == requester_t'(RequesterCmo) |-> !s4_dec_q.grant &&
-      !s4_dec_q.needs_fill);
   cmo_by_way_resolved_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_op_q.kind == OP_CMO |-> !s3_cmo_txn.by_way);
-  for (genvar c = 0; c < Cfg.cores; c++) begin : gen_counter_a
-    logic [GrantCountBits+1:0] grant_next_wide;
-    logic [  RspCountBits+1:0] rsp_next_wide;
-    assign grant_next_wide = (GrantCountBits + 2)'(grant_cnt_q[c]) +
-        (GrantCountBits + 2)'(s4_rel_grant[c]) + (GrantCountBits + 2)'(ack_free_i[c]);
-    assign rsp_next_wide = (RspCountBits + 2)'(rsp_cnt_q[c]) +
-        (RspCountBits + 2)'(s4_rel_rsp[c]) + (RspCountBits + 2)'(rsp_pop_i[c]);
-    grant_cnt_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        grant_next_wide <= (GrantCountBits + 2)'(Cfg.grant_entries) +
-        (GrantCountBits + 2)'(s1_rsv_grant[c]));
-    rsp_cnt_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rsp_next_wide <= (RspCountBits + 2)'(Cfg.rsp_slots) + (RspCountBits + 2)'(s1_rsv_rsp[c]));
-    grant_reserve_ok_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        s1_rsv_grant[c] |-> grant_cnt_q[c] != '0);
-    rsp_reserve_ok_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rsv_rsp[c] |-> rsp_cnt_q[c] != '0);
-  end
-
-  // io
-  logic [RspCountBits+1:0] io_rsp_next_wide;
-  assign io_rsp_next_wide = (RspCountBits + 2)'(io_rsp_cnt_q) + (RspCountBits + 2)'(io_rel_rsp) +
-      (RspCountBits + 2)'(io_rsp_pop_i);
-  io_rsp_cnt_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      io_rsp_next_wide <= (RspCountBits + 2)'(Cfg.rsp_slots) + (RspCountBits + 2)'(io_rsv_rsp));
-  io_rsp_reserve_ok_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) io_rsv_rsp |-> io_rsp_cnt_q != '0);
-  io_takes_no_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid && s1_op.is_io |-> !s1_op.rsv_grant && !s1_op.is_core);
-  io_write_never_granted_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_op_q.kind == OP_IO_WRITE |-> !s4_dec_q.grant);
   io_fetch_only_io_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s2_op_q.io_fetch |-> s2_op_q.kind == OP_IO_WRITE && s2_op_q.is_io);
-  io_only_in_io_build_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid |-> (Cfg.io_enable != 0) || !s1_op.is_io);
 `endif
 
 endmodule

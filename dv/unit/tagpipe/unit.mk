@@ -1,6 +1,7 @@
 UNIT_TAGPIPE_DIR := $(BUILD)/unit/tagpipe
 UNIT_TAGPIPE_RTL := rtl/svl2_pkg.sv rtl/svl2_sram_1r1w.sv rtl/svl2_repl.sv \
-  rtl/svl2_tagpipe_decide.sv rtl/svl2_tagpipe.sv
+  rtl/svl2_tagpipe_decide.sv rtl/svl2_tagpipe_arb.sv rtl/svl2_tagpipe_admit.sv \
+  rtl/svl2_tagpipe_cmd.sv rtl/svl2_tagpipe_slots.sv rtl/svl2_tagpipe.sv
 UNIT_TAGPIPE_SEEDS ?= 1 2 3
 UNIT_TAGPIPE_CYCLES ?= 20000
 UNIT_TAGPIPE_CFGS ?= small:0 formal:1 pnr:2 full:3
