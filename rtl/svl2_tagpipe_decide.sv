@@ -125,16 +125,19 @@ module svl2_tagpipe_decide #(
 
   // direct grant kind from the others that remain present
   function automatic rsp_op_e grant_kind(logic [Cfg.cores-1:0] remaining);
+    rsp_op_e kind;
     if (io_read) begin
-      return RSP_IO_DATA;
+      kind = RSP_IO_DATA;
     end else if (io_write) begin
-      return RSP_COMP;
+      kind = RSP_COMP;
     end else if (clean_present) begin
-      return RSP_GRANT_E_DATALESS;
+      kind = RSP_GRANT_E_DATALESS;
     end else if (read_shared && remaining != '0) begin
-      return RSP_GRANT_S;
+      kind = RSP_GRANT_S;
+    end else begin
+      kind = RSP_GRANT_E;
     end
-    return RSP_GRANT_E;
+    return kind;
   endfunction
 
   // requester's own presence bit does not count as a holder
