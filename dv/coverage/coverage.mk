@@ -55,17 +55,29 @@ coverage-test-cpu coverage-test-io: coverage-test-%:
 	grep -v '^PASS' $(COVERAGE_DIR)/test_$*.log; \
 	echo "coverage-test-$*: $$(( $$(date +%s) - start )) s"; exit $$status
 
-# one report per build, then the block over both
+# every test of both lists must have left its data file, known issues included
+coverage_list_names = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]]*|.*//' $(1))
+
+# one report per build, then the block over both, which decides
 coverage-report:
 	@status=0; \
+	for t in $(call coverage_list_names,dv/tests/cases/tests.txt); do \
+	  [ -s $(COVERAGE_DIR)/dv/logs/$$t.dat ] || { echo "coverage: no data from cpu test $$t"; status=1; }; \
+	done; \
+	for t in $(call coverage_list_names,dv/tests/cases/tests_io.txt); do \
+	  [ -s $(COVERAGE_DIR)/dv/io/logs/$$t.dat ] || { echo "coverage: no data from io test $$t"; status=1; }; \
+	done; \
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/cpu.dat $(COVERAGE_UNIT_CPU) $(COVERAGE_TEST_CPU) || status=1; \
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/io.dat $(COVERAGE_UNIT_IO) $(COVERAGE_TEST_IO) || status=1; \
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/cpu.dat \
 	  $(COVERAGE_DIR)/io.dat || status=1; \
-	for part in cpu io merged; do \
-	  $(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
-	    --title "$$part" $(COVERAGE_DIR)/$$part.dat > $(COVERAGE_DIR)/report_$$part.txt || status=1; \
+	for part in cpu io; do \
+	  $(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --build \
+	    --title "$$part build" $(COVERAGE_DIR)/$$part.dat > $(COVERAGE_DIR)/report_$$part.txt || status=1; \
 	done; \
+	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
+	  --title "block, both builds" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/report_merged.txt \
+	  || status=1; \
 	cp $(COVERAGE_DIR)/report_merged.txt $(COVERAGE_DIR)/report.txt; \
 	cat $(COVERAGE_DIR)/report_cpu.txt $(COVERAGE_DIR)/report_io.txt $(COVERAGE_DIR)/report_merged.txt; \
 	exit $$status

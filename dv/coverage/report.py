@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Print line, branch and cover-point coverage of the RTL from a merged Verilator data file."""
+"""Print line, branch and cover-point coverage of the RTL from a merged Verilator data file.
+
+The block report, over both builds, decides pass or fail. A build report gives the same figures
+for one build and fails only when its data cannot be read.
+"""
 
 import argparse
 import re
@@ -63,6 +67,8 @@ def main():
     parser.add_argument("data", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--title", default="block", help="name of the runs merged into the data file")
+    parser.add_argument("--build", action="store_true",
+                        help="one build's data: print the figures and leave the verdict to the block")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
@@ -93,6 +99,7 @@ def main():
             unit[kind][0] += 1
 
     failed = False
+    crashed = False
     print(f"coverage of {args.title}")
     print(f"{'unit':32} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>9}")
     block = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
@@ -111,7 +118,7 @@ def main():
         block["excluded"] += unit["excluded"]
     if not units:
         print("no RTL coverage points found")
-        failed = True
+        crashed = True
     line_pct = percent(*block["line"])
     branch_pct = percent(*block["branch"])
     low = line_pct < TARGET or branch_pct < TARGET
@@ -128,25 +135,38 @@ def main():
     declared = [macro or label for macro, label in declared]
     if not declared:
         print("no cover points declared")
-        failed = True
+        crashed = True
+    hit = 0
     for name in declared:
         count = covers.get(name)
         if count is None:
-            print(f"{name:56} {'missing':>10}")
+            print(f"{name:56} {'not in this build' if args.build else 'missing':>10}")
             failed = True
         else:
             print(f"{name:56} {count:>10}{'  not hit' if count == 0 else ''}")
             failed |= count == 0
+            hit += count != 0
+    unknown = sorted(set(covers) - set(declared))
+    for name in unknown:
+        print(f"{name:56} {'not declared':>10}")
+        crashed = True
+    print(f"cover points hit: {hit} of {len(declared)}")
 
-    for exclusion in exclusions:
-        if not exclusion["used"]:
-            print(f"exclusion {exclusion['file']}:{exclusion['first']} matches no point")
-            failed = True
+    # an exclusion of one build's file matches nothing in the other build
+    if not args.build:
+        for exclusion in exclusions:
+            if not exclusion["used"]:
+                print(f"exclusion {exclusion['file']}:{exclusion['first']} matches no point")
+                failed = True
 
     print()
+    if args.build:
+        print(f"{args.title}: figures only, the block report over both builds decides"
+              f"{'; the data could not be read in full: FAIL' if crashed else ''}")
+        return 1 if crashed else 0
     print(f"{args.title}: target {TARGET:.0f}% of lines and branches per unit and for the block, every cover point hit: "
-          f"{'FAIL' if failed else 'pass'}")
-    return 1 if failed else 0
+          f"{'FAIL' if failed or crashed else 'pass'}")
+    return 1 if failed or crashed else 0
 
 
 if __name__ == "__main__":

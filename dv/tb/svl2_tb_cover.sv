@@ -31,12 +31,20 @@ module svl2_tb_cover_tagpipe #(
     input logic                                                    s3_token_ok,
     input logic                                                    s3_io_full,
     input logic                                                    s3_snp_dirty,
+    input svl2_pkg::cmo_op_e                                       s3_cmo_op,
+    input logic                                                    s3_wait_free,
     input logic                                                    dec_rsp_valid,
     input svl2_pkg::rsp_op_e                                       dec_rsp_op,
     input logic                                                    dec_grant,
     input logic                                                    dec_wr_valid,
     input svl2_pkg::wr_outcome_e                                   dec_wr_outcome,
     input logic                                                    dec_alloc,
+    input logic                                                    dec_takeover,
+    input logic                                                    dec_wait_valid,
+    input logic                                                    dec_needs_snoop,
+    input logic                                                    dec_needs_fill,
+    input logic                                                    dec_victim_valid,
+    input logic                                                    dec_io_install,
     input logic                                                    wait_full,
     input logic                                                    mshr_full,
     input logic                 [Cfg.partitions-1:0]               token_ok,
@@ -184,6 +192,59 @@ module svl2_tb_cover_tagpipe #(
               s3_valid && s3_kind == OP_SNPDONE && s3_op == REQ_IO_READ && s3_snp_dirty)
   `SVL2_COVER(io_write_full_line, s3_valid && s3_kind == OP_IO_WRITE && s3_io_full)
   `SVL2_COVER(io_write_partial_line, s3_valid && s3_kind == OP_IO_WRITE && !s3_io_full)
+
+  // outcome of a maintenance step in s3, by operation
+  logic cmo_step;
+  logic cmo_absent;
+  logic cmo_in_place;
+  logic cmo_starts;
+  logic cmo_waits;
+  logic cmo_retried;
+
+  assign cmo_step = s3_valid && s3_kind == OP_CMO;
+  assign cmo_absent = cmo_step && !s3_hit;
+  assign cmo_in_place = cmo_step && s3_hit && dec_rsp_valid && dec_rsp_op == RSP_COMP
+      && !dec_victim_valid;
+  assign cmo_starts = cmo_step && dec_victim_valid;
+  assign cmo_waits = cmo_step && dec_wait_valid;
+  assign cmo_retried = cmo_step && dec_rsp_valid && dec_rsp_op == RSP_RETRY;
+
+  `SVL2_COVER(cmo_clean_step_on_absent_line, cmo_absent && s3_cmo_op == CMO_CLEAN)
+  `SVL2_COVER(cmo_clean_step_without_work, cmo_in_place && s3_cmo_op == CMO_CLEAN)
+  `SVL2_COVER(cmo_clean_step_starts_transaction, cmo_starts && s3_cmo_op == CMO_CLEAN)
+  `SVL2_COVER(cmo_clean_step_waits_on_line, cmo_waits && s3_cmo_op == CMO_CLEAN)
+  `SVL2_COVER(cmo_inv_step_on_absent_line, cmo_absent && s3_cmo_op == CMO_INV)
+  `SVL2_COVER(cmo_inv_step_without_work, cmo_in_place && s3_cmo_op == CMO_INV)
+  `SVL2_COVER(cmo_inv_step_starts_transaction, cmo_starts && s3_cmo_op == CMO_INV)
+  `SVL2_COVER(cmo_inv_step_waits_on_line, cmo_waits && s3_cmo_op == CMO_INV)
+  `SVL2_COVER(cmo_clean_inv_step_on_absent_line, cmo_absent && s3_cmo_op == CMO_CLEAN_INV)
+  `SVL2_COVER(cmo_clean_inv_step_without_work, cmo_in_place && s3_cmo_op == CMO_CLEAN_INV)
+  `SVL2_COVER(cmo_clean_inv_step_starts_transaction, cmo_starts && s3_cmo_op == CMO_CLEAN_INV)
+  `SVL2_COVER(cmo_clean_inv_step_waits_on_line, cmo_waits && s3_cmo_op == CMO_CLEAN_INV)
+  `SVL2_COVER(cmo_clean_step_snoops_exclusive_owner,
+              cmo_starts && s3_cmo_op == CMO_CLEAN && dec_needs_snoop)
+  `SVL2_COVER(cmo_step_takes_over_waited_entry, cmo_starts && dec_takeover)
+  `SVL2_COVER(cmo_step_retried_for_full_wait_pool, cmo_retried && s3_locked && !s3_wait_free)
+  `SVL2_COVER(cmo_step_retried_for_quota_or_mshr, cmo_retried && !s3_locked)
+
+  // io reads and io writes in s3, by directory state and outcome
+  logic io_read;
+  logic io_write;
+
+  assign io_read = request && s3_op == REQ_IO_READ;
+  assign io_write = s3_valid && s3_kind == OP_IO_WRITE;
+
+  `SVL2_COVER(io_read_miss, io_read && dir_miss)
+  `SVL2_COVER(io_read_unowned, io_read && dir_unowned)
+  `SVL2_COVER(io_read_shared, io_read && dir_shared)
+  `SVL2_COVER(io_read_exclusive, io_read && dir_excl)
+  `SVL2_COVER(io_read_waits_on_line, io_read && dec_wait_valid)
+  `SVL2_COVER(io_full_write_installs_absent_line, io_write && dec_io_install && !dec_needs_fill)
+  `SVL2_COVER(io_partial_write_fills_absent_line, io_write && dec_io_install && dec_needs_fill)
+  `SVL2_COVER(io_write_recalls_held_line, io_write && dec_needs_snoop)
+  `SVL2_COVER(io_write_waits_on_line, io_write && dec_wait_valid)
+  `SVL2_COVER(io_write_replayed, io_write && s3_replay)
+  `SVL2_COVER(io_write_retried, io_write && dec_rsp_valid && dec_rsp_op == RSP_RETRY)
 endmodule
 
 module svl2_tb_cover_mshr #(
@@ -355,37 +416,45 @@ endmodule
 bind svl2_tagpipe svl2_tb_cover_tagpipe #(
     .Cfg(Cfg)
 ) u_cover (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .s3_valid       (s3_valid_q),
-    .s3_kind        (s3_op_q.kind),
-    .s3_op          (s3_op_q.req.op),
-    .s3_is_core     (s3_op_q.is_core),
-    .s3_core        (s3_op_q.core),
-    .s3_replay      (s3_op_q.replay),
-    .s3_hit         (s3_hit_q),
-    .s3_excl        (s3_entry_q.excl),
-    .s3_present     (s3_entry_q.pres != '0),
-    .s3_self_present((s3_entry_q.pres & s3_self) != '0),
-    .s3_locked      (lock_hit_i && !(s3_op_q.replay && lock_idx_i == s3_op_q.mshr)),
-    .s3_gate        (s3_gate),
-    .s3_victim_ok   (s3_victim_ok_q),
-    .s3_part_ok     (s3_part_ok),
-    .s3_mshr_free   (s3_mshr_free),
-    .s3_token_ok    (s3_token_ok),
-    .s3_io_full     (s3_op_q.io_full),
-    .s3_snp_dirty   (s3_op_q.snp_dirty),
-    .dec_rsp_valid  (s3_dec.rsp_valid),
-    .dec_rsp_op     (s3_dec.rsp_op),
-    .dec_grant      (s3_dec.grant),
-    .dec_wr_valid   (s3_dec.wr_valid),
-    .dec_wr_outcome (s3_dec.wr_outcome),
-    .dec_alloc      (s3_dec.alloc),
-    .wait_full      (free_wait_count_i == '0),
-    .mshr_full      (free_mshr_count_i == '0),
-    .token_ok       (token_ok_i),
-    .part_ways      (part_ways_i),
-    .part_occ       (part_occ_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s3_valid        (s3_valid_q),
+    .s3_kind         (s3_op_q.kind),
+    .s3_op           (s3_op_q.req.op),
+    .s3_is_core      (s3_op_q.is_core),
+    .s3_core         (s3_op_q.core),
+    .s3_replay       (s3_op_q.replay),
+    .s3_hit          (s3_hit_q),
+    .s3_excl         (s3_entry_q.excl),
+    .s3_present      (s3_entry_q.pres != '0),
+    .s3_self_present ((s3_entry_q.pres & s3_self) != '0),
+    .s3_locked       (lock_hit_i && !(s3_op_q.replay && lock_idx_i == s3_op_q.mshr)),
+    .s3_gate         (s3_gate),
+    .s3_victim_ok    (s3_victim_ok_q),
+    .s3_part_ok      (s3_part_ok),
+    .s3_mshr_free    (s3_mshr_free),
+    .s3_token_ok     (s3_token_ok),
+    .s3_io_full      (s3_op_q.io_full),
+    .s3_snp_dirty    (s3_op_q.snp_dirty),
+    .s3_cmo_op       (s3_cmo_txn.op),
+    .s3_wait_free    (s3_wait_free),
+    .dec_rsp_valid   (s3_dec.rsp_valid),
+    .dec_rsp_op      (s3_dec.rsp_op),
+    .dec_grant       (s3_dec.grant),
+    .dec_wr_valid    (s3_dec.wr_valid),
+    .dec_wr_outcome  (s3_dec.wr_outcome),
+    .dec_alloc       (s3_dec.alloc),
+    .dec_takeover    (s3_dec.takeover),
+    .dec_wait_valid  (s3_dec.wait_valid),
+    .dec_needs_snoop (s3_dec.needs_snoop),
+    .dec_needs_fill  (s3_dec.needs_fill),
+    .dec_victim_valid(s3_dec.victim_valid),
+    .dec_io_install  (s3_dec.io_install),
+    .wait_full       (free_wait_count_i == '0),
+    .mshr_full       (free_mshr_count_i == '0),
+    .token_ok        (token_ok_i),
+    .part_ways       (part_ways_i),
+    .part_occ        (part_occ_o)
 );
 
 bind svl2_mshr svl2_tb_cover_mshr #(
@@ -460,7 +529,12 @@ module svl2_tb_cover_cmo #(
     input logic                          error,
     input logic    [Cfg.banks-1:0]       rsp_valid,
     input rsp_t    [Cfg.banks-1:0]       rsp,
-    input logic                          wr_resp_err
+    input logic                          wr_resp_err,
+    input logic                          init_done,
+    input logic                          cmd_in_range,
+    input logic                          flushing,
+    input logic                          write_backs_left,
+    input logic                          victims_left
 );
   import svl2_pkg::*;
 
@@ -497,6 +571,24 @@ module svl2_tb_cover_cmo #(
   `SVL2_COVER(cmo_step_credited, credit)
   `SVL2_COVER(cmo_write_back_error_while_busy, busy && wr_resp_err)
   `SVL2_COVER(cmo_ends_in_error, $rose(error))
+
+  // commands refused or held back, and the end of an operation
+  `SVL2_COVER(cmo_command_out_of_range, cmd_valid && !busy && !cmd_in_range)
+  `SVL2_COVER(cmo_command_during_invalidation_walk,
+              cmd_valid && !busy && cmd_in_range && !init_done)
+  `SVL2_COVER(cmo_end_waits_for_write_back_response, flushing && write_backs_left)
+  `SVL2_COVER(cmo_end_waits_for_evicting_victim, flushing && victims_left)
+
+  // reset while an operation is busy, seen from the cycle before reset is asserted
+  logic rst_q;
+  logic busy_q;
+
+  always_ff @(posedge clk_i) begin
+    rst_q  <= rst_ni;
+    busy_q <= busy;
+  end
+
+  cmo_reset_while_busy: cover property (@(posedge clk_i) rst_q && !rst_ni && busy_q);
 endmodule
 
 module svl2_tb_cover_io #(
@@ -509,12 +601,16 @@ module svl2_tb_cover_io #(
     input logic                                     ar_fire,
     input logic     [svl2_pkg::IoAxiIdBits-1:0]     ar_id,
     input logic     [                      1:0]     ar_burst,
+    input logic     [                      2:0]     ar_size,
     input logic                                     r_done,
     input logic     [svl2_pkg::IoAxiIdBits-1:0]     r_id,
     input logic     [                      1:0]     r_resp,
     input logic                                     aw_fire,
     input logic     [svl2_pkg::IoAxiIdBits-1:0]     aw_id,
     input logic     [                      1:0]     aw_burst,
+    input logic     [                      2:0]     aw_size,
+    input logic                                     w_fire,
+    input logic     [ svl2_pkg::IoDataBits/8-1:0]   w_strb,
     input logic                                     b_done,
     input logic     [svl2_pkg::IoAxiIdBits-1:0]     b_id,
     input logic     [Cfg.banks-1:0]                 rsp_take,
@@ -522,7 +618,9 @@ module svl2_tb_cover_io #(
 );
   import svl2_pkg::*;
 
+  localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstWrap = 2'b10;
+  localparam logic [2:0] BeatSize = 3'($clog2(svl2_pkg::IoDataBits / 8));
 
   logic [Ids-1:0][7:0] reads_q;
   logic [Ids-1:0][7:0] writes_q;
@@ -566,6 +664,15 @@ module svl2_tb_cover_io #(
   `SVL2_COVER(io_read_returns_slverr, r_done && r_resp == 2'b10)
   `SVL2_COVER(io_request_retried, retry)
   `SVL2_COVER(io_request_credited, credit)
+
+  // burst forms that the slave maps onto INCR bursts of bus-wide or narrow beats
+  `SVL2_COVER(io_fixed_read_burst, ar_fire && ar_burst == BurstFixed)
+  `SVL2_COVER(io_fixed_write_burst, aw_fire && aw_burst == BurstFixed)
+  `SVL2_COVER(io_narrow_read_beats, ar_fire && ar_size < BeatSize)
+  `SVL2_COVER(io_narrow_write_beats, aw_fire && aw_size < BeatSize)
+  `SVL2_COVER(io_read_beats_wider_than_bus, ar_fire && ar_size > BeatSize)
+  `SVL2_COVER(io_write_beats_wider_than_bus, aw_fire && aw_size > BeatSize)
+  `SVL2_COVER(io_write_beat_without_strobes, w_fire && w_strb == '0)
 endmodule
 
 bind svl2_cmo_seq svl2_tb_cover_cmo #(
@@ -581,8 +688,13 @@ bind svl2_cmo_seq svl2_tb_cover_cmo #(
     .done       (done_o),
     .error      (error_o),
     .rsp_valid  (rsp_valid_i),
-    .rsp        (rsp_i),
-    .wr_resp_err(wr_resp_err_i)
+    .rsp             (rsp_i),
+    .wr_resp_err     (wr_resp_err_i),
+    .init_done       (init_done_i),
+    .cmd_in_range    (cmd_in_range),
+    .flushing        (state_q == StFlush),
+    .write_backs_left(snap_left != '0),
+    .victims_left    (victims_left != '0)
 );
 
 bind svl2_io_bridge svl2_tb_cover_io #(
@@ -594,12 +706,16 @@ bind svl2_io_bridge svl2_tb_cover_io #(
     .ar_fire (s_axi_arvalid_i && s_axi_arready_o),
     .ar_id   (s_axi_arid_i),
     .ar_burst(s_axi_arburst_i),
+    .ar_size (s_axi_arsize_i),
     .r_done  (s_axi_rvalid_o && s_axi_rready_i && s_axi_rlast_o),
     .r_id    (s_axi_rid_o),
     .r_resp  (s_axi_rresp_o),
     .aw_fire (s_axi_awvalid_i && s_axi_awready_o),
     .aw_id   (s_axi_awid_i),
     .aw_burst(s_axi_awburst_i),
+    .aw_size (s_axi_awsize_i),
+    .w_fire  (s_axi_wvalid_i && s_axi_wready_o),
+    .w_strb  (s_axi_wstrb_i),
     .b_done  (s_axi_bvalid_o && s_axi_bready_i),
     .b_id    (s_axi_bid_o),
     .rsp_take(rsp_valid_i & rsp_pop_o),

@@ -188,12 +188,59 @@ task automatic test_mshr_full_retry();
   report_case("retry_for_want_of_a_free_mshr", (value == 1) ? 1 : 0, 1);
 endtask
 
+// FIXED bursts and beats wider than the bus, which the slave takes as INCR and as 16-byte beats.
+// Each burst is built as the INCR burst of 16-byte or narrow beats that it stands for, so the
+// reference model expects that burst, and only the AWBURST, ARBURST and size fields sent differ.
+localparam logic [1:0] AxiBurstFixed = 2'b00;
+
+function automatic void io_resend_as(svl2_tb_io_burst b, logic [1:0] kind, int size);
+  b.kind = kind;
+  b.size = 3'(size);
+endfunction
+
+task automatic test_io_fixed_oversize();
+  int iterations = arg_int("iterations", 64);
+  int fixed = 0;
+  int oversize = 0;
+  int narrow_fixed = 0;
+  for (int i = 0; i < iterations && !abort; i++) begin
+    line_addr_t base = line_at(i % Cfg.banks, (5 * i) % Cfg.sets, 3600 + (i % 12));
+    int form = i % 4;
+    int size = (form == 3) ? $urandom_range(3, 0) : 4;
+    int sent_size = (form == 1 || form == 2) ? $urandom_range(7, 5) : size;
+    logic [1:0] sent_kind = (form == 1) ? AxiBurstIncr : AxiBurstFixed;
+    int len = $urandom_range(arg_int("max_len", 12), 0);
+    logic [39:0] addr = byte_addr(base, $urandom_range(LineBytes - 1, 0));
+    svl2_tb_io_burst w;
+    svl2_tb_io_burst r;
+    while (len > 0 && (addr & 40'hfff) - (addr % (1 << size)) + ((len + 1) << size) > 4096) len--;
+    io_issue(w, 1, io_id_t'(i % 8), addr, len, size, AxiBurstIncr, 0, i % 2 ? 100 : 60);
+    if (w == null) break;
+    io_resend_as(w, sent_kind, sent_size);
+    foreach (w.lines[k]) add_to_sweep(w.lines[k]);
+    io_wait(w);
+    io_issue(r, 0, io_id_t'((i + 5) % 8), addr, len, size, AxiBurstIncr);
+    if (r == null) break;
+    io_resend_as(r, sent_kind, sent_size);
+    io_wait(r);
+    if (abort) break;
+    fixed += int'(sent_kind == AxiBurstFixed && size == 4);
+    oversize += int'(sent_size > 4);
+    narrow_fixed += int'(form == 3);
+  end
+  io_footprint_from_cores();
+  report_case("fixed_burst_taken_as_incr", fixed, iterations);
+  report_case("wide_beat_taken_as_16_bytes", oversize, iterations);
+  report_case("narrow_fixed_burst_taken_as_incr", narrow_fixed, iterations);
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
     "ecc_inject": test_ecc_inject();
     "ecc_count_saturation": test_ecc_count_saturation();
     "mshr_full_retry": test_mshr_full_retry();
+    "io_fixed_oversize": test_io_fixed_oversize();
     default: found = 0;
   endcase
 endtask
