@@ -86,21 +86,23 @@ def tool_env(work):
     return env
 
 
-def builds(work, log):
+def builds(row, work, log):
+    # the cpu build leaves the io slave out, so a fault there is checked on the io build
+    rtl_list = "rtl/svl2_io.f" if pathlib.Path(row["file"]).stem.startswith("svl2_io") else "rtl/svl2_cpu.f"
     cmd = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-f", "rtl/svl2_cpu.f", "--top-module", "svl2_top", "-Mdir", "build/mutant_lint"]
+           "-f", rtl_list, "--top-module", "svl2_top", "-Mdir", "build/mutant_lint"]
     result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                             env=tool_env(work))
     return result.returncode == 0
 
 
-def run_test(test, work, log, timeout):
+def run_test(test, work, log, timeout, jobs):
     if test.startswith("make:"):
-        cmd = ["make", *test[len("make:"):].split(), "BUILD=build", "JOBS=2"]
+        cmd = ["make", *test[len("make:"):].split(), "BUILD=build", f"JOBS={jobs}"]
     else:
         name = test.split(":", 1)[1]
         cmd = [sys.executable, "dv/run_tests.py", "--build", "build/dv", "--filter", f"^{name}$",
-               "--jobs", "2"]
+               "--jobs", str(jobs)]
     try:
         result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                 timeout=timeout, env=tool_env(work))
@@ -118,6 +120,7 @@ def main():
     parser.add_argument("--work", default="build/mutant_work")
     parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--test-jobs", type=int, default=2, help="compile jobs of each row's test")
     parser.add_argument("--ids", nargs="*")
     args = parser.parse_args()
 
@@ -155,10 +158,10 @@ def main():
             with open(logs / f"{row['id']}.log", "w") as log:
                 if not apply(row, work):
                     outcome = "gone"
-                elif not builds(work, log):
+                elif not builds(row, work, log):
                     outcome = "no build"
                 else:
-                    outcome = run_test(row["test"], work, log, args.timeout)
+                    outcome = run_test(row["test"], work, log, args.timeout, args.test_jobs)
             if outcome == "survived" and row["id"] in waivers:
                 outcome = "waived"
             with lock:
