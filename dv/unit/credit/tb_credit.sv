@@ -4,7 +4,8 @@ module tb_credit
     parameter int unsigned CfgSel = 0
 );
 
-  localparam svl2_cfg_t Cfg = (CfgSel == 1) ? CfgFull : (CfgSel == 2) ? CfgFormal : CfgSmall;
+  localparam svl2_cfg_t Cfg = (CfgSel == 1) ? CfgFull : (CfgSel == 2) ? CfgFormal :
+      (CfgSel == 3) ? CfgSmallIo : CfgSmall;
   localparam int Banks = Cfg.banks;
   localparam int Parts = Cfg.partitions;
   localparam int Cores = Cfg.cores;

@@ -3,7 +3,7 @@ UNIT_CREDIT_RTL := rtl/svl2_pkg.sv rtl/svl2_fifo.sv rtl/svl2_rr_arb.sv rtl/svl2_
   rtl/svl2_quota.sv rtl/svl2_credit.sv rtl/svl2_tokens.sv
 UNIT_CREDIT_SEEDS ?= 1 2 3
 UNIT_CREDIT_CYCLES ?= 20000
-UNIT_CREDIT_CFGS ?= small:0 full:1 formal:2
+UNIT_CREDIT_CFGS ?= small:0 full:1 formal:2 small_io:3
 
 .PHONY: unit-credit
 unit: unit-credit
