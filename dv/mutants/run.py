@@ -100,8 +100,9 @@ def run_test(test, work, log, timeout, jobs):
     if test.startswith("make:"):
         cmd = ["make", *test[len("make:"):].split(), "BUILD=build", f"JOBS={jobs}"]
     else:
-        name = test.split(":", 1)[1]
-        cmd = [sys.executable, "dv/run_tests.py", "--build", "build/dv", "--filter", f"^{name}$",
+        # top:a,b runs the top-level tests a and b on one build
+        names = test.split(":", 1)[1].replace(",", "|")
+        cmd = [sys.executable, "dv/run_tests.py", "--build", "build/dv", "--filter", f"^({names})$",
                "--jobs", str(jobs)]
     try:
         result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
