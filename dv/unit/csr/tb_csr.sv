@@ -178,7 +178,7 @@ module tb_csr
     apb_pwdata = '0;
   endtask
 
-  // apb master; pready is sampled in the access phase before the edge that ends it
+  // apb master, sampling pready in the access phase before the edge that ends it
   task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata, output bit slverr);
     int waits = 0;
