@@ -88,6 +88,7 @@ module tb_credit
   logic [Banks-1:0][WaitCountBits-1:0] free_wait;
   logic [Banks-1:0] requeue;
   logic [Banks-1:0][Cores-1:0] rsp_ok;
+  logic [Banks-1:0] io_rsp_ok;
   logic [Banks-1:0] credit_ready;
   logic [Banks-1:0] wbuf_req_valid;
   part_id_t [Banks-1:0] wbuf_req_part;
@@ -200,7 +201,7 @@ module tb_credit
         .pending_o        (pending[b]),
         .gate_o           (gate[b]),
         .wait_hold_o      (wait_hold[b]),
-        .io_rsp_ok_i      (1'b1)
+        .io_rsp_ok_i      (io_rsp_ok[b])
     );
   end
 
@@ -264,6 +265,13 @@ module tb_credit
   function automatic bit pend_any(int b, int p);
     for (int r = 0; r < Requesters; r++) if (pend[b][p][r] > 0) return 1;
     return 0;
+  endfunction
+
+  // a core and the io bridge need a free response slot of their own, the sequencer none
+  function automatic bit slot_ok(int b, int r);
+    if (r < Cores) return rsp_ok[b][r];
+    if (r == RequesterIo) return io_rsp_ok[b];
+    return 1;
   endfunction
 
   function automatic void model_reset();
@@ -406,6 +414,7 @@ module tb_credit
   requester_t [Banks-1:0] nx_retry_src;
   logic [Banks-1:0] nx_requeue;
   logic [Banks-1:0][Cores-1:0] nx_rsp_ok;
+  logic [Banks-1:0] nx_io_rsp_ok;
   logic [Banks-1:0] nx_ready;
   logic [Banks-1:0] nx_wb_req;
   part_id_t [Banks-1:0] nx_wb_part;
@@ -553,8 +562,7 @@ module tb_credit
       for (int p = 0; p < Parts; p++) begin
         bit any_src = 0;
         for (int r = 0; r < Requesters; r++) begin
-          if (pend[b][p][r] > 0 && (r >= Cores || rsp_ok[b][r]) &&
-              (exp_arb_tok[b][p] || r == RequesterCmo))
+          if (pend[b][p][r] > 0 && slot_ok(b, r) && (exp_arb_tok[b][p] || r == RequesterCmo))
             any_src = 1;
         end
         ready_p[b][p] = any_src && exp_arb_admit[b][p] && room_m[b];
@@ -572,8 +580,8 @@ module tb_credit
         bit found = 0;
         for (int k = 1; k <= Requesters && !found; k++) begin
           int r = (last_src[b][pick_p[b]] + k) % Requesters;
-          if (pend[b][pick_p[b]][r] > 0 && (r >= Cores || rsp_ok[b][r]) &&
-              (exp_arb_tok[b][pick_p[b]] || r == RequesterCmo)) begin
+          bit token = exp_arb_tok[b][pick_p[b]] || r == RequesterCmo;
+          if (pend[b][pick_p[b]][r] > 0 && slot_ok(b, r) && token) begin
             found = 1;
             pick_r[b] = r;
           end
@@ -946,6 +954,8 @@ module tb_credit
 
       // response slots, credit passes taken
       for (int c = 0; c < Cores; c++) nx_rsp_ok[b][c] = ($urandom_range(99) < rsp_ok_pct);
+      // only a build with the io slave has the bridge's response slot
+      nx_io_rsp_ok[b] = (Cfg.io_enable == 0) || ($urandom_range(99) < rsp_ok_pct);
       nx_ready[b] = (offer_part[b].size() > 0) && ($urandom_range(99) < ready_pct);
 
       // write-back buffers
@@ -981,6 +991,7 @@ module tb_credit
     retry_src <= nx_retry_src;
     requeue <= nx_requeue;
     rsp_ok <= nx_rsp_ok;
+    io_rsp_ok <= nx_io_rsp_ok;
     credit_ready <= nx_ready;
     wbuf_req_valid <= nx_wb_req;
     wbuf_gnt_valid <= nx_wb_req;
@@ -1030,6 +1041,7 @@ module tb_credit
       nx_retry_src[b] = '0;
       nx_requeue[b] = 0;
       nx_rsp_ok[b] = '1;
+      nx_io_rsp_ok[b] = 1;
       nx_ready[b] = 0;
       nx_wb_req[b] = 0;
       nx_wb_part[b] = '0;
