@@ -1,8 +1,10 @@
 # corner cases of the bank proof: each task removes the invariants, asserts that one case never
 # happens and searches for the trace that breaks it
-# the search uses the prompt environment and narrows the l1s' lines to set 0, choices that the
-# bank proof also makes, and run_proof.sh passes a task only when the step of its trace lies
-# within the depth of bank.sby
+# every search takes prompt l1s and set 0 lines only, and all but the named case also a prompt
+# memory, clean fills and no refusal. The bank proof allows each of these choices, so a trace
+# is a run of the bank proof, and run_proof.sh passes a task only when its step lies within
+# the depth of bank.sby.
+# the fill error needs a late fill, so that a second read can queue behind the miss first
 [tasks]
 writeback_completion
 writeback_snoop_race
@@ -21,13 +23,7 @@ expect fail
 abc bmc3
 
 [script]
-writeback_completion: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=0 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-writeback_snoop_race: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-dataless_grant: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=2 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-clean_unique_lost: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=3 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-dirty_victim_writeback: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=3 -D SVL2_FV_REACH=4 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-fill_error_with_waiter: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=1 -D SVL2_FV_REACH=5 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
-retry_then_credit: read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_PROMPT -D SVL2_FV_SET0_LINES=2 -D SVL2_FV_REACH=6 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -Werror=unconnected-input-port -f reach.f -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 chformal -remove -assert c:*_a
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
@@ -53,6 +49,18 @@ setundef -anyseq
 ../rtl/svl2_quota.sv
 ../rtl/svl2_bank.sv
 svl2_fv_bank.sv
+
+[file reach.f]
+-D SVL2_FV_PROMPT
+writeback_completion: -D SVL2_FV_REACH=0 -D SVL2_FV_SET0_LINES=1
+writeback_snoop_race: -D SVL2_FV_REACH=1 -D SVL2_FV_SET0_LINES=1
+dataless_grant: -D SVL2_FV_REACH=2 -D SVL2_FV_SET0_LINES=1
+clean_unique_lost: -D SVL2_FV_REACH=3 -D SVL2_FV_SET0_LINES=1
+dirty_victim_writeback: -D SVL2_FV_REACH=4 -D SVL2_FV_SET0_LINES=3
+fill_error_with_waiter: -D SVL2_FV_REACH=5 -D SVL2_FV_SET0_LINES=1
+retry_then_credit: -D SVL2_FV_REACH=6 -D SVL2_FV_SET0_LINES=2
+~fill_error_with_waiter: -D SVL2_FV_PROMPT_MEMORY -D SVL2_FV_NO_FILL_ERROR
+~retry_then_credit: -D SVL2_FV_NO_REFUSAL
 
 [file files.f]
 svl2_pkg.sv

@@ -19,20 +19,27 @@ else
   bound=unbounded
 fi
 # a reach run passes when its assertion fails, at the step of the trace, and only when that
-# step lies within the depth of the bank proof (steps 0 to depth - 1)
+# step lies within the depth of the bank proof (steps 0 to depth - 1), or at any step when the
+# bank proof is unbounded
 if grep -q '^expect fail' "$sby_file"; then
   proof_depth=$(sed -n 's/^depth //p' bank.sby)
+  proof_bound="bank proof's depth $proof_depth"
+  if grep -q '^mode prove' bank.sby; then
+    proof_depth=unbounded
+    proof_bound="unbounded bank proof"
+  fi
   step=$(sed -n 's/.*failed assertion .* step \([0-9]*\)$/\1/p' "$out/$name.log" | head -n 1)
+  bound="depth $(sed -n 's/^depth //p' "$sby_file") searched"
   case $result in
     FAIL)
-      if [ -n "$step" ] && [ "$step" -lt "$proof_depth" ]; then
-        result="PASS reached in step $step, within the bank proof's"
-        bound="depth $proof_depth"
-      elif [ -n "$step" ]; then
-        result="FAIL reached in step $step, beyond the bank proof's"
-        bound="depth $proof_depth"
-      else
+      if [ -z "$step" ] || [ -z "$proof_depth" ]; then
         result=ERROR
+      elif [ "$proof_depth" = unbounded ] || [ "$step" -lt "$proof_depth" ]; then
+        result="PASS reached in step $step, within the"
+        bound=$proof_bound
+      else
+        result="FAIL reached in step $step, beyond the"
+        bound=$proof_bound
       fi
       ;;
     PASS) result="FAIL not reached within" ;;

@@ -489,11 +489,9 @@ module svl2_fv_bank (
   assume property (@(posedge clk_i) !u_bank.u_data.d2_scrub_q);
 
 `ifdef SVL2_FV_PROMPT
-  // Prompt environment. Each l1 takes every response and snoop in the cycle of its offer and
-  // sends its snoop answers and acks as soon as the port can carry them, the memory returns
-  // the beats of a read in order from the cycle after the request, and the write-back buffer
-  // is granted as soon as it is free. Only the l1s' own choices, the port's offers, fill
-  // errors, tokens and ceilings stay free.
+  // Prompt l1s. Each l1 takes every response and snoop in the cycle of its offer and sends its
+  // snoop answers and acks as soon as the port can carry them. Only the l1s' own choices, the
+  // port's offers, the memory, tokens and ceilings stay free.
   assume_prompt_l1 :
   assume property (@(posedge clk_i) rsp_pop_i == '1 && snp_pop_i == '1
       && snprsp_send_i == (ans_valid_q != '0) && ack_send_i == (ack_owed_q != '0));
@@ -502,10 +500,28 @@ module svl2_fv_bank (
       || ans_valid_q[snprsp_core_i][snprsp_slot_i]);
   assume_prompt_ack :
   assume property (@(posedge clk_i) ack_owed_q == '0 || ack_owed_q[ack_core_i]);
+`endif
+
+`ifdef SVL2_FV_PROMPT_MEMORY
+  // prompt memory: the beats of a read in order from the cycle after the request, and the
+  // write-back buffer granted as soon as it is free
   assume_prompt_memory :
   assume property (@(posedge clk_i) !rst_ni || (fill_valid_i == (rd_open_q != '0)
       && fill_beat_i == beat_q[fill_mshr_i][0]
       && wbuf_gnt_i == (wbuf_req_valid && !buf_busy_q)));
+`endif
+
+`ifdef SVL2_FV_NO_REFUSAL
+  // tokens and ceilings never refuse
+  assume_reach_no_refusal :
+  assume property (@(posedge clk_i) token_ok_i == '1 && arb_token_ok_i == '1
+      && part_max_i == {2'd2, 2'd2});
+`endif
+
+`ifdef SVL2_FV_NO_FILL_ERROR
+  // every fill is clean
+  assume_reach_no_fill_error :
+  assume property (@(posedge clk_i) !fill_err_i);
 `endif
 
 `ifdef SVL2_FV_SET0_LINES
