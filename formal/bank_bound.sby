@@ -1,7 +1,8 @@
-# grant bound for the first requests: with memory answering within 2 cycles and each l1 within
-# 1, every request taken into the bank is answered within 22 cycles (the defines below)
-# bounded proof, depth 28 cycles from reset, so it covers only the requests taken in the first
-# cycles after the invalidation walk (bank_bound_prove is the unbounded form)
+# grant bound for the first requests: under M and K of the bound, every request taken into
+# the bank is answered within SVL2_FV_FIRST_BOUND cycles, tighter than N (bound.f gives M, K
+# and N)
+# bounded proof from reset, so it covers only the requests taken in the first cycles after
+# the invalidation walk (bank_bound_prove is the unbounded form)
 # the data path is cut as in bank.sby
 [options]
 mode bmc
@@ -11,7 +12,7 @@ depth 28
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_BOUND=22 -D SVL2_FV_MEM_BOUND=2 -D SVL2_FV_L1_BOUND=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -Werror=unconnected-input-port -f bound.f -D SVL2_FV_FIRST_BOUND=22 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx
@@ -36,6 +37,7 @@ setundef -anyseq
 ../rtl/svl2_quota.sv
 ../rtl/svl2_bank.sv
 svl2_fv_bank.sv
+bound.f
 
 [file files.f]
 svl2_pkg.sv

@@ -1,6 +1,6 @@
-# grant bound for every request: with memory answering within 2 cycles and each l1 within 1,
-# every request in the bank is answered within 40 cycles (the defines below)
-# unbounded proof by abc pdr, stopped after 900 s
+# grant bound for every request, with M, K and N of the Saverne-L2 Interface Specification,
+# section Guarantees, as bound.f defines them
+# unbounded proof by abc pdr, stopped at the timeout below and then undecided
 [options]
 mode prove
 timeout 900
@@ -9,7 +9,7 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -Werror=unconnected-input-port -D SVL2_FV_BOUND=40 -D SVL2_FV_MEM_BOUND=2 -D SVL2_FV_L1_BOUND=1 -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -Werror=unconnected-input-port -f bound.f -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx
@@ -34,6 +34,7 @@ setundef -anyseq
 ../rtl/svl2_quota.sv
 ../rtl/svl2_bank.sv
 svl2_fv_bank.sv
+bound.f
 
 [file files.f]
 svl2_pkg.sv

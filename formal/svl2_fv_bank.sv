@@ -800,11 +800,16 @@ module svl2_fv_bank (
   // request in the bank then has its grant or RETRY within ResponseBound cycles, every RETRY its
   // CREDIT within ResponseBound cycles, and every write its outcome and COMP within
   // ResponseBound cycles.
+`ifdef SVL2_FV_FIRST_BOUND
+  localparam int unsigned ResponseBound = `SVL2_FV_FIRST_BOUND;
+`else
   localparam int unsigned ResponseBound = `SVL2_FV_BOUND;
+`endif
   localparam int unsigned MemBound = `SVL2_FV_MEM_BOUND;
   localparam int unsigned L1Bound = `SVL2_FV_L1_BOUND;
-  localparam int unsigned WaitBits = 7;
-  localparam int unsigned AgeBits = 4;
+  // counters saturate one above their bound, which is all that the checks compare
+  localparam int unsigned WaitBits = $clog2(ResponseBound + 2);
+  localparam int unsigned AgeBits = $clog2((MemBound > L1Bound ? MemBound : L1Bound) + 2);
 
   assume_no_refusal :
   assume property (@(posedge clk_i) token_ok_i == '1 && arb_token_ok_i == '1
