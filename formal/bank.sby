@@ -1,10 +1,11 @@
 # bank with abstract l1s and memory: single writer, inclusion, directory, one transaction per
 # line, responses expected once, snoop after ack, mshr ceiling
-# bounded proof, depth 24 cycles from reset (the invalidation walk takes the first three)
+# bounded proof from reset, with the invalidation walk in the first three cycles. Each further
+# step about doubles the run time, which sets the depth.
 # the data path is cut: no property reads data, and the data ram is assumed free of bit errors
 [options]
 mode bmc
-depth 24
+depth 28
 
 [engines]
 abc bmc3

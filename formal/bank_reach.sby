@@ -1,10 +1,12 @@
 # corner cases of the bank proof: each task removes the invariants, asserts that one case never
 # happens and searches for the trace that breaks it
-# every search takes prompt l1s and set 0 lines only, and all but the named case also a prompt
-# memory, clean fills and no refusal. The bank proof allows each of these choices, so a trace
-# is a run of the bank proof, and run_proof.sh passes a task only when its step lies within
-# the depth of bank.sby.
+# Every search takes prompt l1s and lines of set 0 only. All but fill_error_with_waiter also
+# take a prompt memory and clean fills, and all but retry_then_credit take no refusal. The bank
+# proof allows each of these choices, so a trace is a run of the bank proof, and run_proof.sh
+# passes a task only when its step lies within the depth of bank.sby.
 # the fill error needs a late fill, so that a second read can queue behind the miss first
+# the search runs a few steps past the bank proof's depth, so that a case just beyond it shows
+# its step
 [tasks]
 writeback_completion
 writeback_snoop_race
@@ -16,7 +18,7 @@ retry_then_credit
 
 [options]
 mode bmc
-depth 40
+depth 32
 expect fail
 
 [engines]
