@@ -316,6 +316,10 @@ module svl2_fv_bank (
     if (!rst_ni) begin
       st_q <= '0;
       rd_state_q <= '0;
+      rd_line_q <= '0;
+      rd_op_q <= {Cores{REQ_READ_SHARED}};
+      wr_line_q <= '0;
+      wr_op_q <= {Cores{REQ_EVICT}};
       rd_credited_q <= '0;
       wr_state_q <= '0;
       wr_seen_q <= '0;
@@ -896,6 +900,11 @@ module svl2_fv_bank (
   assert property (@(posedge clk_i) !rst_ni || !bound_bad);
   grant_bound_reached_c :
   cover property (@(posedge clk_i) rst_ni && bound_tight != '0);
+`endif
+
+  // induction lemmas of the unbounded proof
+`ifdef SVL2_FV_LEMMAS
+`include "svl2_fv_bank_lemmas.sv"
 `endif
 
 endmodule

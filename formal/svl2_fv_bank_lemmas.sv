@@ -1,0 +1,890 @@
+  // Induction lemmas of the bank proof, included into svl2_fv_bank. Each is an assertion proved
+  // by the same induction as the bank invariants, and none constrains the design.
+
+  localparam int unsigned WaitEntries = Cfg.wait_entries;
+  localparam int unsigned WaitKinds = 3;
+  localparam logic [2:0] PhIdle = 3'd0;
+  localparam logic [2:0] PhWait = 3'd1;
+  localparam logic [2:0] PhComplete = 3'd2;
+  localparam logic [2:0] PhGrant = 3'd3;
+  localparam logic [2:0] PhPass = 3'd4;
+  localparam logic [2:0] PhHold = 3'd5;
+  localparam logic [2:0] PhReplay = 3'd6;
+  localparam logic [2:0] PhReplayPass = 3'd7;
+
+  // lines in play
+  function automatic logic line_ok(line_addr_t line);
+    return line < line_addr_t'(Lines);
+  endfunction
+
+  function automatic logic req_bad(svl2_bank_req_t req);
+    return req.src >= requester_t'(Cores) || req.part >= part_id_t'(Cfg.partitions)
+        || !(req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
+        || !line_ok(req.line);
+  endfunction
+
+  // a line held in the tag ram, and the way that holds it
+  function automatic logic ram_holds(line_addr_t line, int unsigned way);
+    return row[line[0]].ways[way].valid && row[line[0]].ways[way].tag == 9'(line >> 1);
+  endfunction
+
+  function automatic logic ram_has(line_addr_t line);
+    return ram_holds(line, 0) || ram_holds(line, 1);
+  endfunction
+
+  // pipe stages s2 to s4
+  logic [2:0] stage_valid;
+  logic [2:0] stage_holds;
+  pipe_kind_e [2:0] stage_kind;
+  logic [2:0][0:0] stage_set;
+  line_addr_t [2:0] stage_line;
+  logic [2:0][0:0] stage_mshr;
+  logic [2:0] stage_replay;
+  logic [2:0][0:0] stage_way;
+  svl2_bank_req_t [2:0] stage_req;
+
+  always_comb begin
+    stage_valid = {u_bank.u_tagpipe.s4_valid_q, u_bank.u_tagpipe.s3_valid_q,
+                   u_bank.u_tagpipe.s2_valid_q};
+    stage_kind = {u_bank.u_tagpipe.s4_op_q.kind, u_bank.u_tagpipe.s3_op_q.kind,
+                  u_bank.u_tagpipe.s2_op_q.kind};
+    stage_set = {u_bank.u_tagpipe.s4_op_q.set, u_bank.u_tagpipe.s3_op_q.set,
+                 u_bank.u_tagpipe.s2_op_q.set};
+    stage_line = {u_bank.u_tagpipe.s4_op_q.req.line, u_bank.u_tagpipe.s3_op_q.req.line,
+                  u_bank.u_tagpipe.s2_op_q.req.line};
+    stage_mshr = {u_bank.u_tagpipe.s4_op_q.mshr, u_bank.u_tagpipe.s3_op_q.mshr,
+                  u_bank.u_tagpipe.s2_op_q.mshr};
+    stage_replay = {u_bank.u_tagpipe.s4_op_q.replay, u_bank.u_tagpipe.s3_op_q.replay,
+                    u_bank.u_tagpipe.s2_op_q.replay};
+    stage_way = {u_bank.u_tagpipe.s4_op_q.way, u_bank.u_tagpipe.s3_op_q.way,
+                 u_bank.u_tagpipe.s2_op_q.way};
+    stage_req = {u_bank.u_tagpipe.s4_op_q.req, u_bank.u_tagpipe.s3_op_q.req,
+                 u_bank.u_tagpipe.s2_op_q.req};
+    for (int unsigned s = 0; s < 3; s++) begin
+      stage_holds[s] = stage_valid[s] && stage_kind[s] != OP_CREDIT;
+    end
+  end
+
+  // reset walk: nothing moves before it ends
+  logic walk_bad;
+  always_comb begin
+    walk_bad = stage_valid != '0 || u_bank.u_mshr.vic_lock_q != '0
+        || u_bank.u_mshr.u_wait_pool.entry_valid_q != '0
+        || u_bank.u_mshr.u_wait_pool.list_valid_q != '0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      walk_bad |= u_bank.u_mshr.phase_q[m] != PhIdle;
+    end
+  end
+  lemma_walk_idle_a :
+  assert property (@(posedge clk_i) !rst_ni || u_bank.u_tagpipe.init_done_q || !walk_bad);
+
+  // the formal build has no scrub, maintenance or io ops
+  logic kinds_bad;
+  always_comb begin
+    kinds_bad = u_bank.u_data.scrub_live_q != '0 || u_bank.u_mshr.cmo_q != '0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      kinds_bad |= stage_valid[s] && !(stage_kind[s] inside {OP_REQ, OP_WRITE, OP_FILL,
+          OP_SNPDONE, OP_GRANT, OP_VREAD, OP_CREDIT});
+    end
+  end
+  lemma_kinds_a :
+  assert property (@(posedge clk_i) !rst_ni || !kinds_bad);
+
+  // one op per set in s2 to s4, each on a line in play and in its own set
+  logic stage_bad;
+  always_comb begin
+    stage_bad = 1'b0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_holds[s] && (!line_ok(stage_line[s]) || stage_set[s] != stage_line[s][0])) begin
+        stage_bad = 1'b1;
+      end
+      for (int unsigned t = s + 1; t < 3; t++) begin
+        if (stage_holds[s] && stage_holds[t] && stage_set[s] == stage_set[t]) stage_bad = 1'b1;
+      end
+    end
+  end
+  lemma_stage_sets_a :
+  assert property (@(posedge clk_i) !rst_ni || !stage_bad);
+
+  // the rows that s2 to s4 carry are the rows in the ram
+  logic row_bad;
+  always_comb begin
+    row_bad = 1'b0;
+    if (stage_holds[0] && u_bank.u_tagpipe.u_tag_ram.gen_model.rd_data_q != row[stage_set[0]]) begin
+      row_bad = 1'b1;
+    end
+    if (stage_holds[1] && (u_bank.u_tagpipe.s3_row_q != row[stage_set[1]]
+        || u_bank.u_tagpipe.s3_entry_q
+           != u_bank.u_tagpipe.s3_row_q.ways[u_bank.u_tagpipe.s3_way_q])) begin
+      row_bad = 1'b1;
+    end
+    if (stage_holds[2] && (u_bank.u_tagpipe.s4_row_q != row[stage_set[2]]
+        || u_bank.u_tagpipe.s4_entry_q
+           != u_bank.u_tagpipe.s4_row_q.ways[u_bank.u_tagpipe.s4_way_q])) begin
+      row_bad = 1'b1;
+    end
+  end
+  lemma_stage_rows_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !row_bad);
+
+  // s3 hits exactly when its row holds its line, in the way it carries for a request
+  logic hit_bad;
+  always_comb begin
+    logic [1:0] match;
+    for (int unsigned w = 0; w < 2; w++) begin
+      match[w] = u_bank.u_tagpipe.s3_row_q.ways[w].valid
+          && u_bank.u_tagpipe.s3_row_q.ways[w].tag == 9'(stage_line[1] >> 1);
+    end
+    hit_bad = stage_holds[1] && (u_bank.u_tagpipe.s3_hit_q != (match != '0)
+        || (!(stage_kind[1] inside {OP_FILL, OP_VREAD}) && match != '0
+            && !match[u_bank.u_tagpipe.s3_way_q]));
+  end
+  lemma_s3_hit_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !hit_bad);
+
+  // valid ways hold tags in play
+  logic tag_bad;
+  always_comb begin
+    tag_bad = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        if (row[s].ways[w].valid && row[s].ways[w].tag > 9'd2) tag_bad = 1'b1;
+      end
+    end
+  end
+  lemma_tags_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !tag_bad);
+
+  // mshr entries: free entries idle, locks only on busy entries, lines in play
+  logic mshr_bad;
+  always_comb begin
+    mshr_bad = u_bank.u_mshr.free_count_q
+        != 2'(u_bank.u_mshr.free_q[0]) + 2'(u_bank.u_mshr.free_q[1])
+        || (u_bank.u_mshr.free_count_q != '0
+            && !u_bank.u_mshr.free_q[u_bank.u_mshr.alloc_idx_q]);
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (u_bank.u_mshr.free_q[m] && (busy[m] || u_bank.u_mshr.vic_lock_q[m]
+          || u_bank.u_mshr.list_valid[m] != '0 || u_bank.u_mshr.done_pend_q[m])) begin
+        mshr_bad = 1'b1;
+      end
+      if (u_bank.u_mshr.vic_lock_q[m] && (u_bank.u_mshr.phase_q[m] inside {PhIdle, PhReplay,
+          PhReplayPass} || !line_ok(u_bank.u_mshr.vic_line_q[m])
+          || u_bank.u_mshr.vic_line_q[m] == u_bank.u_mshr.req_q[m].line)) begin
+        mshr_bad = 1'b1;
+      end
+      if (busy[m] && !line_ok(u_bank.u_mshr.req_q[m].line)) mshr_bad = 1'b1;
+    end
+  end
+  lemma_mshr_entries_a :
+  assert property (@(posedge clk_i) !rst_ni || !mshr_bad);
+
+  // a busy entry's line is in the tag ram only in its own way, and a victim is out of it
+  logic lock_ram_bad;
+  always_comb begin
+    lock_ram_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        if (busy[m] && ram_holds(u_bank.u_mshr.req_q[m].line, w)
+            && u_bank.u_mshr.way_q[m] != 1'(w)) begin
+          lock_ram_bad = 1'b1;
+        end
+      end
+      if (u_bank.u_mshr.vic_lock_q[m] && ram_has(u_bank.u_mshr.vic_line_q[m])) begin
+        lock_ram_bad = 1'b1;
+      end
+      // a miss holds its way empty until the fill installs the line
+      if (busy[m] && u_bank.u_mshr.need_fill_q[m]
+          && u_bank.u_mshr.phase_q[m] inside {PhWait, PhComplete}
+          && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid) begin
+        lock_ram_bad = 1'b1;
+      end
+    end
+  end
+  lemma_lock_ram_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !lock_ram_bad);
+
+  // a victim that s3 or s4 is about to evict is locked by no entry
+  function automatic logic line_locked(line_addr_t line);
+    logic found;
+    found = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if ((busy[m] && u_bank.u_mshr.req_q[m].line == line)
+          || (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_line_q[m] == line)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  line_addr_t s3_victim_line;
+  line_addr_t s4_victim_line;
+  assign s3_victim_line = line_addr_t'({u_bank.u_tagpipe.s3_entry_q.tag, stage_set[1]});
+  assign s4_victim_line = line_addr_t'({u_bank.u_tagpipe.s4_entry_q.tag, stage_set[2]});
+
+  logic victim_bad;
+  always_comb begin
+    victim_bad = 1'b0;
+    if (stage_holds[1] && stage_kind[1] == OP_REQ && !u_bank.u_tagpipe.s3_hit_q
+        && u_bank.u_tagpipe.s3_victim_ok_q && u_bank.u_tagpipe.s3_entry_q.valid
+        && line_locked(s3_victim_line)) begin
+      victim_bad = 1'b1;
+    end
+    if (stage_holds[2] && u_bank.u_tagpipe.s4_dec_q.victim_valid
+        && line_locked(s4_victim_line)) begin
+      victim_bad = 1'b1;
+    end
+  end
+  lemma_victim_unlocked_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !victim_bad);
+
+  // a transaction that s4 starts finds its line unlocked by every other entry
+  logic start_bad;
+  always_comb begin
+    logic [0:0] own;
+    own = u_bank.u_tagpipe.s4_dec_q.alloc ? u_bank.u_mshr.alloc_idx_q : stage_mshr[2];
+    start_bad = 1'b0;
+    if (stage_valid[2] && (u_bank.u_tagpipe.s4_dec_q.alloc
+        || u_bank.u_tagpipe.s4_dec_q.takeover)) begin
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (own != 1'(m) && ((busy[m] && u_bank.u_mshr.req_q[m].line == stage_line[2])
+            || (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_line_q[m] == stage_line[2]))) begin
+          start_bad = 1'b1;
+        end
+      end
+      if (u_bank.u_tagpipe.s4_dec_q.alloc && !u_bank.u_mshr.free_q[u_bank.u_mshr.alloc_idx_q]) begin
+        start_bad = 1'b1;
+      end
+    end
+  end
+  lemma_start_unlocked_a :
+  assert property (@(posedge clk_i) !rst_ni || !start_bad);
+
+  // wait pool lists: heads and tails are valid entries, and every valid entry is in one list
+  logic wait_bad;
+  always_comb begin
+    logic [WaitEntries-1:0][2:0] lists_of;
+    wait_bad = u_bank.u_mshr.u_wait_pool.free_count_q
+        != 2'(!u_bank.u_mshr.u_wait_pool.entry_valid_q[0])
+         + 2'(!u_bank.u_mshr.u_wait_pool.entry_valid_q[1]);
+    lists_of = '0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      for (int unsigned k = 0; k < WaitKinds; k++) begin
+        logic [0:0] head;
+        logic [0:0] tail;
+        head = u_bank.u_mshr.u_wait_pool.list_head_q[m][k];
+        tail = u_bank.u_mshr.u_wait_pool.list_tail_q[m][k];
+        if (u_bank.u_mshr.u_wait_pool.list_valid_q[m][k]) begin
+          if (!u_bank.u_mshr.u_wait_pool.entry_valid_q[head]
+              || !u_bank.u_mshr.u_wait_pool.entry_valid_q[tail]
+              || (head != tail && u_bank.u_mshr.u_wait_pool.entry_next_q[head] != tail)) begin
+            wait_bad = 1'b1;
+          end
+          lists_of[head] = lists_of[head] + 3'd1;
+          if (head != tail) lists_of[tail] = lists_of[tail] + 3'd1;
+        end
+      end
+    end
+    for (int unsigned e = 0; e < WaitEntries; e++) begin
+      if (lists_of[e] != 3'(u_bank.u_mshr.u_wait_pool.entry_valid_q[e])) wait_bad = 1'b1;
+    end
+  end
+  lemma_wait_lists_a :
+  assert property (@(posedge clk_i) !rst_ni || !wait_bad);
+
+  // waiters: a line waiter on its holder's line, a victim waiter on its victim line, a pinned
+  // waiter in its holder's set
+  logic waiter_bad;
+  always_comb begin
+    waiter_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      for (int unsigned k = 0; k < WaitKinds; k++) begin
+        for (int unsigned e = 0; e < WaitEntries; e++) begin
+          logic listed;
+          line_addr_t line;
+          listed = u_bank.u_mshr.u_wait_pool.list_valid_q[m][k]
+              && (u_bank.u_mshr.u_wait_pool.list_head_q[m][k] == 1'(e)
+                  || u_bank.u_mshr.u_wait_pool.list_tail_q[m][k] == 1'(e));
+          line = u_bank.u_mshr.u_wait_pool.entry_req_q[e].line;
+          if (listed && (!line_ok(line)
+              || (k == 0 && line != u_bank.u_mshr.req_q[m].line)
+              || (k == 1 && u_bank.u_mshr.vic_lock_q[m] && line != u_bank.u_mshr.vic_line_q[m])
+              || (k == 2 && line[0] != u_bank.u_mshr.req_q[m].line[0]))) begin
+            waiter_bad = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic fields_bad;
+  always_comb begin
+    fields_bad = 1'b0;
+    for (int unsigned e = 0; e < WaitEntries; e++) begin
+      if (u_bank.u_mshr.u_wait_pool.entry_valid_q[e]
+          && req_bad(u_bank.u_mshr.u_wait_pool.entry_req_q[e])) begin
+        fields_bad = 1'b1;
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (busy[m] && req_bad(u_bank.u_mshr.req_q[m])) fields_bad = 1'b1;
+    end
+  end
+
+  lemma_waiters_a :
+  assert property (@(posedge clk_i) !rst_ni || !waiter_bad);
+  lemma_request_fields_a :
+  assert property (@(posedge clk_i) !rst_ni || !fields_bad);
+
+  // the abstract l1s keep their open transactions on lines in play
+  logic l1_bad;
+  always_comb begin
+    l1_bad = 1'b0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      if (rd_line_q[c] >= 3'(Lines) || wr_line_q[c] >= 3'(Lines) || wr_state_q[c] > WrDone
+          || !(rd_op_q[c] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
+          || !(wr_op_q[c] inside {REQ_WRITE_BACK, REQ_EVICT})) begin
+        l1_bad = 1'b1;
+      end
+    end
+  end
+  lemma_l1_lines_a :
+  assert property (@(posedge clk_i) !rst_ni || !l1_bad);
+
+  // ops in s2 to s4 come from a core
+  logic op_bad;
+  always_comb begin
+    op_bad = 1'b0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      requester_t src;
+      logic is_core;
+      logic is_io;
+      logic [1:0] core;
+      logic credited;
+      logic req_credited;
+      svl2_bank_req_t req;
+      logic rsv;
+      logic rsv_grant;
+      logic rsv_rsp;
+      unique case (s)
+        0: begin
+          src = u_bank.u_tagpipe.s2_op_q.req.src;
+          is_core = u_bank.u_tagpipe.s2_op_q.is_core;
+          is_io = u_bank.u_tagpipe.s2_op_q.is_io;
+          core = u_bank.u_tagpipe.s2_op_q.core;
+          credited = u_bank.u_tagpipe.s2_op_q.credited;
+          req_credited = u_bank.u_tagpipe.s2_op_q.req.credited;
+          req = u_bank.u_tagpipe.s2_op_q.req;
+          rsv = u_bank.u_tagpipe.s2_op_q.rsv;
+          rsv_grant = u_bank.u_tagpipe.s2_op_q.rsv_grant;
+          rsv_rsp = u_bank.u_tagpipe.s2_op_q.rsv_rsp;
+        end
+        1: begin
+          src = u_bank.u_tagpipe.s3_op_q.req.src;
+          is_core = u_bank.u_tagpipe.s3_op_q.is_core;
+          is_io = u_bank.u_tagpipe.s3_op_q.is_io;
+          core = u_bank.u_tagpipe.s3_op_q.core;
+          credited = u_bank.u_tagpipe.s3_op_q.credited;
+          req_credited = u_bank.u_tagpipe.s3_op_q.req.credited;
+          req = u_bank.u_tagpipe.s3_op_q.req;
+          rsv = u_bank.u_tagpipe.s3_op_q.rsv;
+          rsv_grant = u_bank.u_tagpipe.s3_op_q.rsv_grant;
+          rsv_rsp = u_bank.u_tagpipe.s3_op_q.rsv_rsp;
+        end
+        default: begin
+          src = u_bank.u_tagpipe.s4_op_q.req.src;
+          is_core = u_bank.u_tagpipe.s4_op_q.is_core;
+          is_io = u_bank.u_tagpipe.s4_op_q.is_io;
+          core = u_bank.u_tagpipe.s4_op_q.core;
+          credited = u_bank.u_tagpipe.s4_op_q.credited;
+          req_credited = u_bank.u_tagpipe.s4_op_q.req.credited;
+          req = u_bank.u_tagpipe.s4_op_q.req;
+          rsv = u_bank.u_tagpipe.s4_op_q.rsv;
+          rsv_grant = u_bank.u_tagpipe.s4_op_q.rsv_grant;
+          rsv_rsp = u_bank.u_tagpipe.s4_op_q.rsv_rsp;
+        end
+      endcase
+      if (stage_valid[s] && (src >= requester_t'(Cores) || !is_core || is_io
+          || core != 2'(src) || (credited && stage_kind[s] != OP_REQ)
+          || (stage_kind[s] == OP_REQ && credited != req_credited)
+          || (stage_kind[s] inside {OP_REQ, OP_FILL, OP_SNPDONE, OP_GRANT} && req_bad(req))
+          || (stage_kind[s] == OP_WRITE && !(req.op inside {REQ_WRITE_BACK, REQ_EVICT}))
+          || (stage_kind[s] inside {OP_REQ, OP_FILL, OP_SNPDONE, OP_GRANT}
+              && (rsv_grant != rsv || rsv_rsp != rsv))
+          || (stage_kind[s] inside {OP_REQ, OP_GRANT, OP_WRITE, OP_CREDIT} && !rsv)
+          || (stage_kind[s] inside {OP_WRITE, OP_CREDIT} && (rsv_grant || !rsv_rsp))
+          || (stage_kind[s] == OP_VREAD && (rsv || rsv_grant || rsv_rsp)))) begin
+        op_bad = 1'b1;
+      end
+    end
+  end
+  lemma_stage_ops_a :
+  assert property (@(posedge clk_i) !rst_ni || !op_bad);
+
+  // the row that s4 writes keeps the directory consistent
+  logic new_row_bad;
+  always_comb begin
+    row_t new_row;
+    new_row = u_bank.u_tagpipe.s4_new_row;
+    new_row_bad = 1'b0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (new_row.ways[w].valid && new_row.ways[w].excl
+          && !(new_row.ways[w].pres == 2'b01 || new_row.ways[w].pres == 2'b10)) begin
+        new_row_bad = 1'b1;
+      end
+      if (new_row.ways[w].valid && new_row.ways[w].tag > 9'd2) new_row_bad = 1'b1;
+    end
+    if (new_row.ways[0].valid && new_row.ways[1].valid
+        && new_row.ways[0].tag == new_row.ways[1].tag) begin
+      new_row_bad = 1'b1;
+    end
+  end
+  lemma_s4_row_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !stage_holds[2] || !new_row_bad);
+
+  // fifos: pointers that agree with the count
+  function automatic logic fifo2_bad(logic rd_ptr, logic wr_ptr, logic [1:0] count);
+    return count > 2'd2 || wr_ptr != (rd_ptr ^ count[0]);
+  endfunction
+
+  logic fifo_bad;
+  always_comb begin
+    fifo_bad = fifo2_bad(u_bank.u_credit.u_offer.rd_ptr_q, u_bank.u_credit.u_offer.wr_ptr_q,
+                         u_bank.u_credit.u_offer.count_q)
+        || fifo2_bad(u_bank.u_snoop.gen_core[0].u_queue.rd_ptr_q,
+                     u_bank.u_snoop.gen_core[0].u_queue.wr_ptr_q,
+                     u_bank.u_snoop.gen_core[0].u_queue.count_q)
+        || fifo2_bad(u_bank.u_snoop.gen_core[1].u_queue.rd_ptr_q,
+                     u_bank.u_snoop.gen_core[1].u_queue.wr_ptr_q,
+                     u_bank.u_snoop.gen_core[1].u_queue.count_q)
+        || u_bank.u_data.gen_rsp[0].u_slots.rd_ptr_q != '0
+        || u_bank.u_data.gen_rsp[0].u_slots.wr_ptr_q != '0
+        || u_bank.u_data.gen_rsp[1].u_slots.rd_ptr_q != '0
+        || u_bank.u_data.gen_rsp[1].u_slots.wr_ptr_q != '0;
+  end
+  lemma_fifo_pointers_a :
+  assert property (@(posedge clk_i) !rst_ni || !fifo_bad);
+
+  // retry credits: only cores and their two partitions are owed credits
+  logic credit_bad;
+  always_comb begin
+    credit_bad = 1'b0;
+    for (int unsigned p = 0; p < Cfg.partitions; p++) begin
+      for (int unsigned r = Cores; r < RequesterCmo + 1; r++) begin
+        if (u_bank.u_credit.pend_q[p][r] != '0) credit_bad = 1'b1;
+      end
+    end
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (2'(e) < u_bank.u_credit.u_offer.count_q) begin
+        logic slot;
+        slot = u_bank.u_credit.u_offer.rd_ptr_q ^ 1'(e);
+        if (u_bank.u_credit.u_offer.storage_q[slot].src >= requester_t'(Cores)
+            || u_bank.u_credit.u_offer.storage_q[slot].part >= part_id_t'(Cfg.partitions)) begin
+          credit_bad = 1'b1;
+        end
+      end
+    end
+  end
+  lemma_credit_sources_a :
+  assert property (@(posedge clk_i) !rst_ni || !credit_bad);
+
+  // an entry in its pass or replay pass has exactly that op in s2 to s4
+  logic pass_bad;
+  always_comb begin
+    pass_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      logic [1:0] passes;
+      logic [1:0] replays;
+      passes = '0;
+      replays = '0;
+      for (int unsigned s = 0; s < 3; s++) begin
+        if (stage_valid[s] && stage_mshr[s] == 1'(m)) begin
+          passes += 2'(stage_kind[s] inside {OP_FILL, OP_SNPDONE, OP_GRANT});
+          replays += 2'(stage_kind[s] == OP_REQ && stage_replay[s]);
+          if ((stage_kind[s] inside {OP_FILL, OP_SNPDONE, OP_GRANT}
+               || (stage_kind[s] == OP_REQ && stage_replay[s]))
+              && stage_line[s] != u_bank.u_mshr.req_q[m].line) begin
+            pass_bad = 1'b1;
+          end
+          if (stage_kind[s] inside {OP_FILL, OP_SNPDONE, OP_GRANT}
+              && stage_req[s] != u_bank.u_mshr.req_q[m]) begin
+            pass_bad = 1'b1;
+          end
+          if (stage_kind[s] inside {OP_FILL, OP_SNPDONE, OP_GRANT, OP_VREAD}
+              && stage_way[s] != u_bank.u_mshr.way_q[m]) begin
+            pass_bad = 1'b1;
+          end
+          if ((stage_kind[s] == OP_FILL && !u_bank.u_mshr.need_fill_q[m])
+              || (stage_kind[s] == OP_SNPDONE && u_bank.u_mshr.need_fill_q[m])) begin
+            pass_bad = 1'b1;
+          end
+          if (stage_kind[s] == OP_VREAD && (stage_line[s] != u_bank.u_mshr.vic_line_q[m]
+              || !u_bank.u_mshr.vic_lock_q[m])) begin
+            pass_bad = 1'b1;
+          end
+        end
+      end
+      if (passes != 2'(u_bank.u_mshr.phase_q[m] == PhPass)
+          || replays != 2'(u_bank.u_mshr.phase_q[m] == PhReplayPass)) begin
+        pass_bad = 1'b1;
+      end
+    end
+  end
+  lemma_passes_a :
+  assert property (@(posedge clk_i) !rst_ni || !pass_bad);
+
+  // Retry credits. A reservation of an mshr and a wait entry is held from the credit pick until
+  // the credited request reaches s4: in the offer fifo, as a credit pass, as a CREDIT response,
+  // in the l1 and as the credited request in the pipe. A credited request that waits keeps its
+  // mshr reservation in the wait pool.
+  logic [3:0] credit_rsp_count;
+  logic [3:0] credited_op_count;
+  logic [3:0] credited_wait_count;
+  logic [3:0] credit_pass_count;
+  logic [3:0] credited_l1_count;
+  logic reserve_bad;
+  always_comb begin
+    credit_rsp_count = 4'(u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_rsp_q.op == RSP_CREDIT)
+        + 4'(u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_rsp_q.op == RSP_CREDIT);
+    credited_op_count = '0;
+    credit_pass_count = '0;
+    credited_wait_count = '0;
+    credited_l1_count = '0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      credit_rsp_count += 4'(rsp_valid[c] && rsp[c].op == RSP_CREDIT);
+      credited_l1_count += 4'(rd_state_q[c] == RdQueued && rd_credited_q[c]);
+    end
+    credited_op_count = 4'(stage_valid[0] && stage_kind[0] == OP_REQ
+                           && u_bank.u_tagpipe.s2_op_q.credited)
+        + 4'(stage_valid[1] && stage_kind[1] == OP_REQ && u_bank.u_tagpipe.s3_op_q.credited)
+        + 4'(stage_valid[2] && stage_kind[2] == OP_REQ && u_bank.u_tagpipe.s4_op_q.credited);
+    for (int unsigned s = 0; s < 3; s++) begin
+      credit_pass_count += 4'(stage_valid[s] && stage_kind[s] == OP_CREDIT);
+    end
+    for (int unsigned e = 0; e < WaitEntries; e++) begin
+      credited_wait_count += 4'(u_bank.u_mshr.u_wait_pool.entry_valid_q[e]
+                                && u_bank.u_mshr.u_wait_pool.entry_req_q[e].credited);
+    end
+    reserve_bad = 4'(u_bank.u_credit.rsv_wait_q) != 4'(u_bank.u_credit.u_offer.count_q)
+        + credit_pass_count + credit_rsp_count + credited_l1_count + credited_op_count
+        || 4'(u_bank.u_credit.rsv_mshr_q) != 4'(u_bank.u_credit.u_offer.count_q)
+        + credit_pass_count + credit_rsp_count + credited_l1_count + credited_op_count
+        + credited_wait_count
+        || 4'(u_bank.u_mshr.free_count_q) < 4'(u_bank.u_credit.rsv_mshr_q)
+        + 4'(stage_valid[2] && !u_bank.u_tagpipe.s4_op_q.credited
+             && u_bank.u_tagpipe.s4_dec_q.alloc)
+        || 4'(u_bank.u_mshr.u_wait_pool.free_count_q) < 4'(u_bank.u_credit.rsv_wait_q)
+        + 4'(stage_valid[2] && !u_bank.u_tagpipe.s4_op_q.credited
+             && u_bank.u_tagpipe.s4_dec_q.wait_valid);
+  end
+  lemma_reservations_a :
+  assert property (@(posedge clk_i) !rst_ni || !reserve_bad);
+
+  // a waiter's holder is never a free entry: s3 saw its pin holder busy a cycle ago, and s4
+  // enqueues on a holder that s3 saw busy
+  logic holder_bad;
+  always_comb begin
+    logic [0:0] pin_holder;
+    logic [0:0] wait_holder;
+    pin_holder = u_bank.u_tagpipe.s3_pin_holder_q;
+    wait_holder = u_bank.u_tagpipe.s4_dec_q.wait_holder;
+    holder_bad = (stage_valid[1] && u_bank.u_tagpipe.s3_pin_any_q
+        && (u_bank.u_mshr.free_q[pin_holder] || (u_bank.u_mshr.phase_q[pin_holder] == PhIdle
+            && u_bank.u_mshr.idle_prev_q[pin_holder])))
+        || (stage_valid[1] && u_bank.u_tagpipe.s3_pin_any_q
+            && u_bank.u_mshr.req_q[pin_holder].line[0] != stage_set[1])
+        || (stage_valid[2] && u_bank.u_tagpipe.s4_dec_q.wait_valid
+            && (u_bank.u_mshr.free_q[wait_holder]
+                || (u_bank.u_tagpipe.s4_dec_q.wait_kind == WAIT_LINE
+                    && u_bank.u_mshr.req_q[wait_holder].line != stage_line[2])
+                || (u_bank.u_tagpipe.s4_dec_q.wait_kind == WAIT_VICTIM
+                    && u_bank.u_mshr.vic_line_q[wait_holder] != stage_line[2])
+                || (u_bank.u_tagpipe.s4_dec_q.wait_kind == WAIT_PINNED
+                    && u_bank.u_mshr.req_q[wait_holder].line[0] != stage_set[2])));
+  end
+  lemma_holder_busy_a :
+  assert property (@(posedge clk_i) !rst_ni || !holder_bad);
+
+  // Where each core's open transactions are. A read in the bank is one request op in the pipe,
+  // one waiter, one entry that owes its grant or one grant or RETRY on its way, and a retried
+  // read is owed one credit, counted from the RETRY's decision in s4. A write in the bank is one write op in the pipe, and a processed
+  // write has one COMP on its way.
+  function automatic logic rsp_is(logic valid, rsp_op_e op, logic [1:0] kind);
+    unique case (kind)
+      2'd0: return valid && op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_E_DATALESS, RSP_RETRY};
+      2'd1: return valid && op == RSP_CREDIT;
+      default: return valid && op == RSP_COMP;
+    endcase
+  endfunction
+
+  logic [Cores-1:0][3:0] rsp_slot_used;
+  logic [Cores-1:0][3:0] grant_slot_used;
+  logic [Cores-1:0][7:0] reads_open;
+  logic [Cores-1:0][7:0] credits_open;
+  logic [Cores-1:0][7:0] writes_open;
+  logic [Cores-1:0][7:0] comps_open;
+  logic [Cores-1:0][7:0] retries_open;
+  logic [Cores-1:0][2:0] stage_own;
+  logic [Cores-1:0][2:0] stage_rsv_grant;
+  logic [Cores-1:0][2:0] stage_rsv_rsp;
+  logic [Cores-1:0][2:0] rsp_here;
+  rsp_op_e [Cores-1:0][2:0] rsp_here_op;
+  logic txn_bad;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      stage_own[c][0] = stage_valid[0] && u_bank.u_tagpipe.s2_op_q.req.src == requester_t'(c);
+      stage_own[c][1] = stage_valid[1] && u_bank.u_tagpipe.s3_op_q.req.src == requester_t'(c);
+      stage_own[c][2] = stage_valid[2] && u_bank.u_tagpipe.s4_op_q.req.src == requester_t'(c);
+      stage_rsv_grant[c] = {u_bank.u_tagpipe.s4_op_q.rsv_grant, u_bank.u_tagpipe.s3_op_q.rsv_grant,
+                            u_bank.u_tagpipe.s2_op_q.rsv_grant} & stage_own[c];
+      stage_rsv_rsp[c] = {u_bank.u_tagpipe.s4_op_q.rsv_rsp, u_bank.u_tagpipe.s3_op_q.rsv_rsp,
+                          u_bank.u_tagpipe.s2_op_q.rsv_rsp} & stage_own[c];
+      rsp_here[c][0] = u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_core_q == 1'(c);
+      rsp_here[c][1] = u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_core_q == 1'(c);
+      rsp_here[c][2] = rsp_valid[c];
+      rsp_here_op[c] = {rsp[c].op, u_bank.u_data.d2_rsp_q.op, u_bank.u_data.d1_rsp_q.op};
+    end
+  end
+
+  always_comb begin
+    txn_bad = 1'b0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      reads_open[c] = '0;
+      credits_open[c] = '0;
+      writes_open[c] = '0;
+      comps_open[c] = '0;
+      retries_open[c] = '0;
+      rsp_slot_used[c] = '0;
+      grant_slot_used[c] = 4'(u_bank.u_snoop.grant_valid_q[c]);
+      for (int unsigned s = 0; s < 3; s++) begin
+        reads_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_REQ);
+        writes_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_WRITE);
+        credits_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_CREDIT);
+        rsp_slot_used[c] += 4'(stage_rsv_rsp[c][s]);
+        grant_slot_used[c] += 4'(stage_rsv_grant[c][s]);
+        // a request op reserves its grant entry and slot, a write and a credit pass their slot
+        if (stage_own[c][s] && ((stage_kind[s] == OP_REQ
+            && !(stage_rsv_grant[c][s] && stage_rsv_rsp[c][s]))
+            || (stage_kind[s] inside {OP_WRITE, OP_CREDIT}
+                && (stage_rsv_grant[c][s] || !stage_rsv_rsp[c][s]))
+            || (stage_kind[s] == OP_VREAD && (stage_rsv_grant[c][s] || stage_rsv_rsp[c][s]))
+            || (stage_rsv_grant[c][s] && !stage_rsv_rsp[c][s]))) begin
+          txn_bad = 1'b1;
+        end
+      end
+      for (int unsigned e = 0; e < WaitEntries; e++) begin
+        reads_open[c] += 8'(u_bank.u_mshr.u_wait_pool.entry_valid_q[e]
+                            && u_bank.u_mshr.u_wait_pool.entry_req_q[e].src == requester_t'(c));
+      end
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        reads_open[c] += 8'(u_bank.u_mshr.phase_q[m] inside {PhWait, PhComplete, PhGrant, PhPass}
+                            && u_bank.u_mshr.req_q[m].src == requester_t'(c));
+      end
+      for (int unsigned p = 0; p < Cfg.partitions; p++) begin
+        credits_open[c] += 8'(u_bank.u_credit.pend_q[p][c]);
+        if (u_bank.u_credit.pend_q[p][c] != '0 && rd_part_q[c] != 1'(p)) txn_bad = 1'b1;
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        logic slot;
+        slot = u_bank.u_credit.u_offer.rd_ptr_q ^ 1'(e);
+        if (2'(e) < u_bank.u_credit.u_offer.count_q
+            && u_bank.u_credit.u_offer.storage_q[slot].src == requester_t'(c)) begin
+          credits_open[c] += 8'd1;
+          if (u_bank.u_credit.u_offer.storage_q[slot].part[0] != rd_part_q[c]) txn_bad = 1'b1;
+        end
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        reads_open[c] += 8'(rsp_is(rsp_here[c][k], rsp_here_op[c][k], 2'd0));
+        credits_open[c] += 8'(rsp_is(rsp_here[c][k], rsp_here_op[c][k], 2'd1));
+        comps_open[c] += 8'(rsp_is(rsp_here[c][k], rsp_here_op[c][k], 2'd2));
+        retries_open[c] += 8'(rsp_here[c][k] && rsp_here_op[c][k] == RSP_RETRY);
+        rsp_slot_used[c] += 4'(rsp_here[c][k]);
+        if (rsp_here[c][k] && !(rsp_here_op[c][k] inside {RSP_GRANT_S, RSP_GRANT_E,
+            RSP_GRANT_E_DATALESS, RSP_RETRY, RSP_CREDIT, RSP_COMP})) begin
+          txn_bad = 1'b1;
+        end
+      end
+      if (reads_open[c] != 8'(rd_state_q[c] == RdInBank)
+          || credits_open[c] != 8'(rd_state_q[c] == RdRetried) + retries_open[c]
+          || writes_open[c] != 8'(wr_state_q[c] == WrInBank)
+          || comps_open[c] != 8'(wr_state_q[c] == WrDone)
+          || 4'(u_bank.u_tagpipe.rsp_cnt_q[c]) + rsp_slot_used[c] != 4'd1
+          || 4'(u_bank.u_tagpipe.grant_cnt_q[c]) + grant_slot_used[c] != 4'd1) begin
+        txn_bad = 1'b1;
+      end
+    end
+  end
+  lemma_transactions_a :
+  assert property (@(posedge clk_i) !rst_ni || !txn_bad);
+
+  // Victim progress. One entry at a time holds the write-back buffer, from its grant until its
+  // completion is sent, and the memory's buffer is busy exactly then. A victim read is in the
+  // pipe or the data unit from its issue until it lands.
+  logic victim_progress_bad;
+  always_comb begin
+    logic [1:0] holders;
+    logic [1:0] reads_out;
+    holders = '0;
+    reads_out = 2'(u_bank.u_data.d1_wbuf_valid_q) + 2'(u_bank.u_data.d2_wbuf_valid_q);
+    victim_progress_bad = 1'b0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      reads_out += 2'(stage_valid[s] && stage_kind[s] == OP_VREAD);
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      logic held;
+      logic [1:0] own_reads;
+      held = (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.wbuf_held_q[m])
+          || u_bank.u_mshr.done_pend_q[m];
+      holders += 2'(held);
+      own_reads = 2'(u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.wbuf_held_q[m]
+                     && u_bank.u_mshr.vread_issued_q[m] && !u_bank.u_mshr.vread_landed_q[m]);
+      if (u_bank.u_mshr.vic_lock_q[m] && ((u_bank.u_mshr.vread_landed_q[m]
+          && !u_bank.u_mshr.vread_issued_q[m]) || (u_bank.u_mshr.vread_issued_q[m]
+          && !(u_bank.u_mshr.wbuf_held_q[m] && u_bank.u_mshr.l2_dirty_q[m]))
+          || (u_bank.u_mshr.wbuf_held_q[m] && !u_bank.u_mshr.wbuf_need_q[m])
+          || (u_bank.u_mshr.l2_dirty_q[m] && !u_bank.u_mshr.wbuf_need_q[m]))) begin
+        victim_progress_bad = 1'b1;
+      end
+      if (held && u_bank.u_mshr.wbuf_q[m] != '0) victim_progress_bad = 1'b1;
+      if (u_bank.u_mshr.done_pend_q[m] && (u_bank.u_mshr.vic_lock_q[m]
+          || u_bank.u_mshr.done_idx_q[m] != '0)) begin
+        victim_progress_bad = 1'b1;
+      end
+      if (own_reads != '0 && reads_out != 2'd1) victim_progress_bad = 1'b1;
+      if (reads_out != '0 && held && u_bank.u_mshr.vic_lock_q[m] && own_reads == '0) begin
+        victim_progress_bad = 1'b1;
+      end
+    end
+    if (holders > 2'd1 || (holders != '0) != buf_busy_q
+        || (reads_out != '0 && holders == '0)) begin
+      victim_progress_bad = 1'b1;
+    end
+    if (u_bank.u_mshr.wb_owner_valid_q && !(u_bank.u_mshr.vic_lock_q[u_bank.u_mshr.wb_owner_q]
+        && u_bank.u_mshr.wbuf_need_q[u_bank.u_mshr.wb_owner_q]
+        && !u_bank.u_mshr.wbuf_held_q[u_bank.u_mshr.wb_owner_q])) begin
+      victim_progress_bad = 1'b1;
+    end
+  end
+  lemma_victim_progress_a :
+  assert property (@(posedge clk_i) !rst_ni || !victim_progress_bad);
+
+  // the formal build has no io slots, so every response goes to a core's slot
+  lemma_no_io_response_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || !((u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_io_q)
+           || (u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_io_q)));
+
+  // the open transactions carry the l1's own line, op, id and partition, and a grant entry is
+  // held from the grant until its ACK
+  function automatic logic read_req_bad(svl2_bank_req_t req, int unsigned c);
+    return req.line != line_addr_t'(rd_line_q[c]) || req.op != rd_op_q[c]
+        || req.txn != txn_of(1'b0, rd_line_q[c]) || req.part != part_id_t'(rd_part_q[c])
+        || req.credited != rd_credited_q[c];
+  endfunction
+
+  logic fields_match_bad;
+  always_comb begin
+    fields_match_bad = 1'b0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      logic [2:0] grants_out;
+      grants_out = 3'(ack_owed_q[c]);
+      for (int unsigned s = 0; s < 3; s++) begin
+        logic own;
+        svl2_bank_req_t req;
+        unique case (s)
+          0: req = u_bank.u_tagpipe.s2_op_q.req;
+          1: req = u_bank.u_tagpipe.s3_op_q.req;
+          default: req = u_bank.u_tagpipe.s4_op_q.req;
+        endcase
+        own = stage_valid[s] && req.src == requester_t'(c);
+        if (own && stage_kind[s] == OP_REQ && read_req_bad(req, c)) fields_match_bad = 1'b1;
+        if (own && stage_kind[s] == OP_CREDIT && req.part != part_id_t'(rd_part_q[c])) begin
+          fields_match_bad = 1'b1;
+        end
+        if (own && stage_kind[s] == OP_WRITE && (req.line != line_addr_t'(wr_line_q[c])
+            || req.op != wr_op_q[c] || req.txn != txn_of(1'b1, wr_line_q[c]))) begin
+          fields_match_bad = 1'b1;
+        end
+      end
+      for (int unsigned e = 0; e < WaitEntries; e++) begin
+        if (u_bank.u_mshr.u_wait_pool.entry_valid_q[e]
+            && u_bank.u_mshr.u_wait_pool.entry_req_q[e].src == requester_t'(c)
+            && read_req_bad(u_bank.u_mshr.u_wait_pool.entry_req_q[e], c)) begin
+          fields_match_bad = 1'b1;
+        end
+      end
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        if (u_bank.u_mshr.phase_q[m] inside {PhWait, PhComplete, PhGrant, PhPass}
+            && u_bank.u_mshr.req_q[m].src == requester_t'(c)
+            && read_req_bad(u_bank.u_mshr.req_q[m], c)) begin
+          fields_match_bad = 1'b1;
+        end
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        logic valid;
+        svl2_rsp_msg_t msg;
+        unique case (k)
+          0: begin
+            valid = u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_core_q == 1'(c);
+            msg = u_bank.u_data.d1_rsp_q;
+          end
+          1: begin
+            valid = u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_core_q == 1'(c);
+            msg = u_bank.u_data.d2_rsp_q;
+          end
+          default: begin
+            valid = rsp_valid[c];
+            msg = rsp[c];
+          end
+        endcase
+        if (valid && msg.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_E_DATALESS}) begin
+          grants_out += 3'd1;
+        end
+        if (valid && ((msg.op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_E_DATALESS, RSP_RETRY}
+                       && msg.txn != txn_of(1'b0, rd_line_q[c]))
+            || (msg.op == RSP_COMP && msg.txn != txn_of(1'b1, wr_line_q[c]))
+            || (msg.op inside {RSP_RETRY, RSP_CREDIT} && msg.part != part_id_t'(rd_part_q[c]))
+            || (msg.op == RSP_RETRY && rd_credited_q[c]))) begin
+          fields_match_bad = 1'b1;
+        end
+      end
+      if (grants_out != 3'(u_bank.u_snoop.grant_valid_q[c]) || gnt_open_q[c] != grants_out[0]
+          || (gnt_open_q[c] && (u_bank.u_snoop.grant_line_q[c] != line_addr_t'(gnt_line_q[c])
+              || gnt_line_q[c] >= 3'(Lines)))) begin
+        fields_match_bad = 1'b1;
+      end
+    end
+  end
+  lemma_transaction_fields_a :
+  assert property (@(posedge clk_i) !rst_ni || !fields_match_bad);
+
+  // every way is allowed here, so s3 lacks a victim only when s2 saw its set pinned
+  lemma_s3_victim_a :
+  assert property (@(posedge clk_i) !rst_ni || !stage_valid[1]
+      || u_bank.u_tagpipe.s3_victim_ok_q || u_bank.u_tagpipe.s3_pin_any_q);
+
+  // a victim read carries the one buffer's index through the pipe and the data unit
+  logic wbuf_index_bad;
+  always_comb begin
+    wbuf_index_bad = (u_bank.u_data.d1_wbuf_valid_q && u_bank.u_data.d1_wbuf_q != '0)
+        || (u_bank.u_data.d2_wbuf_valid_q && u_bank.u_data.d2_wbuf_q != '0)
+        || (stage_valid[0] && stage_kind[0] == OP_VREAD && u_bank.u_tagpipe.s2_op_q.wbuf != '0)
+        || (stage_valid[1] && stage_kind[1] == OP_VREAD && u_bank.u_tagpipe.s3_op_q.wbuf != '0)
+        || (stage_valid[2] && stage_kind[2] == OP_VREAD && u_bank.u_tagpipe.s4_op_q.wbuf != '0);
+  end
+  lemma_wbuf_index_a :
+  assert property (@(posedge clk_i) !rst_ni || !wbuf_index_bad);
+
+  // age order: no entry is older than itself, and of two entries at most one is the older
+  lemma_age_order_a :
+  assert property (@(posedge clk_i) !rst_ni || (!u_bank.u_mshr.older_q[0][0]
+      && !u_bank.u_mshr.older_q[1][1]
+      && !(u_bank.u_mshr.older_q[0][1] && u_bank.u_mshr.older_q[1][0])));
+
+  // a fill and a victim read work on their entry's way
+  lemma_own_way_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || !((stage_valid[1] && stage_kind[1] inside {OP_FILL, OP_VREAD}
+            && u_bank.u_tagpipe.s3_way_q != stage_way[1])
+           || (stage_valid[2] && stage_kind[2] inside {OP_FILL, OP_VREAD}
+               && u_bank.u_tagpipe.s4_way_q != stage_way[2])));
