@@ -179,6 +179,20 @@
   assert property (@(posedge clk_i) !rst_ni || !mshr_bad);
 
   // a busy entry's line is in the tag ram only in its own way, and a victim is out of it
+  // an entry waits for its fill until the fill pass leaves s4
+  logic [Mshrs-1:0] fill_pending;
+  always_comb begin
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      fill_pending[m] = u_bank.u_mshr.need_fill_q[m]
+          && u_bank.u_mshr.phase_q[m] inside {PhWait, PhComplete};
+      for (int unsigned s = 0; s < 3; s++) begin
+        if (stage_valid[s] && stage_kind[s] == OP_FILL && stage_mshr[s] == 1'(m)) begin
+          fill_pending[m] = 1'b1;
+        end
+      end
+    end
+  end
+
   logic lock_ram_bad;
   always_comb begin
     lock_ram_bad = 1'b0;
@@ -192,10 +206,22 @@
       if (u_bank.u_mshr.vic_lock_q[m] && ram_has(u_bank.u_mshr.vic_line_q[m])) begin
         lock_ram_bad = 1'b1;
       end
+      // a busy entry's way is empty or holds its line, and no other busy entry of the set has it
+      if (busy[m] && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid
+          && !ram_holds(u_bank.u_mshr.req_q[m].line, u_bank.u_mshr.way_q[m])) begin
+        lock_ram_bad = 1'b1;
+      end
+      if (m == 0 && busy == 2'b11
+          && u_bank.u_mshr.req_q[0].line[0] == u_bank.u_mshr.req_q[1].line[0]
+          && u_bank.u_mshr.way_q[0] == u_bank.u_mshr.way_q[1]) begin
+        lock_ram_bad = 1'b1;
+      end
+      // the line is in its way from the hit or the fill on
+      if (busy[m] && !fill_pending[m] && !ram_holds(u_bank.u_mshr.req_q[m].line, u_bank.u_mshr.way_q[m])) begin
+        lock_ram_bad = 1'b1;
+      end
       // a miss holds its way empty until the fill installs the line
-      if (busy[m] && u_bank.u_mshr.need_fill_q[m]
-          && u_bank.u_mshr.phase_q[m] inside {PhWait, PhComplete}
-          && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid) begin
+      if (busy[m] && fill_pending[m] && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid) begin
         lock_ram_bad = 1'b1;
       end
     end
@@ -291,8 +317,8 @@
   lemma_wait_lists_a :
   assert property (@(posedge clk_i) !rst_ni || !wait_bad);
 
-  // waiters: a line waiter on its holder's line, a victim waiter on its victim line, a pinned
-  // waiter in its holder's set
+  // waiters: a line waiter on its holder's line, a pinned waiter in its holder's set; a victim
+  // waiter may outlive its victim when a line waiter takes the entry over
   logic waiter_bad;
   always_comb begin
     waiter_bad = 1'b0;
@@ -307,7 +333,6 @@
           line = u_bank.u_mshr.u_wait_pool.entry_req_q[e].line;
           if (listed && (!line_ok(line)
               || (k == 0 && line != u_bank.u_mshr.req_q[m].line)
-              || (k == 1 && u_bank.u_mshr.vic_lock_q[m] && line != u_bank.u_mshr.vic_line_q[m])
               || (k == 2 && line[0] != u_bank.u_mshr.req_q[m].line[0]))) begin
             waiter_bad = 1'b1;
           end
@@ -518,7 +543,9 @@
             pass_bad = 1'b1;
           end
           if (stage_kind[s] == OP_VREAD && (stage_line[s] != u_bank.u_mshr.vic_line_q[m]
-              || !u_bank.u_mshr.vic_lock_q[m])) begin
+              || !u_bank.u_mshr.vic_lock_q[m] || !u_bank.u_mshr.wbuf_held_q[m]
+              || !u_bank.u_mshr.l2_dirty_q[m] || !u_bank.u_mshr.vread_issued_q[m]
+              || u_bank.u_mshr.vread_landed_q[m])) begin
             pass_bad = 1'b1;
           end
         end
@@ -888,3 +915,47 @@
             && u_bank.u_tagpipe.s3_way_q != stage_way[1])
            || (stage_valid[2] && stage_kind[2] inside {OP_FILL, OP_VREAD}
                && u_bank.u_tagpipe.s4_way_q != stage_way[2])));
+
+  // no io transaction in the formal build
+  lemma_no_io_entry_a :
+  assert property (@(posedge clk_i) !rst_ni
+      || (u_bank.u_mshr.io_install_q == '0 && u_bank.u_mshr.io_base_q == '0));
+
+  // the abstract memory holds a read open exactly for an entry that issued it and still
+  // waits for beats, and both count the same beats
+  logic memory_bad;
+  always_comb begin
+    memory_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      logic waiting;
+      waiting = u_bank.u_mshr.phase_q[m] == PhWait && u_bank.u_mshr.need_fill_q[m]
+          && u_bank.u_mshr.rd_issued_q[m] && u_bank.u_mshr.beat_q[m] != 2'b11;
+      if (rd_open_q[m] != waiting || (waiting && beat_q[m] != u_bank.u_mshr.beat_q[m])
+          || (busy[m] && !u_bank.u_mshr.rd_issued_q[m] && u_bank.u_mshr.beat_q[m] != '0)
+          || (busy[m] && u_bank.u_mshr.rd_issued_q[m] && !u_bank.u_mshr.need_fill_q[m])
+          || (u_bank.u_mshr.phase_q[m] inside {PhComplete, PhPass, PhGrant}
+              && u_bank.u_mshr.need_fill_q[m] && u_bank.u_mshr.beat_q[m] != 2'b11)) begin
+        memory_bad = 1'b1;
+      end
+    end
+  end
+  lemma_memory_reads_a :
+  assert property (@(posedge clk_i) !rst_ni || !memory_bad);
+
+  // s2 saw the pins of every entry that is busy in s3's set now, so s3's victim is no busy
+  // entry's way
+  logic s3_pin_bad;
+  always_comb begin
+    s3_pin_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (stage_holds[1] && busy[m] && u_bank.u_mshr.req_q[m].line[0] == stage_set[1]
+          && (!u_bank.u_tagpipe.s3_pin_any_q
+              || (stage_kind[1] == OP_REQ && !u_bank.u_tagpipe.s3_hit_q
+                  && u_bank.u_tagpipe.s3_victim_ok_q
+                  && u_bank.u_tagpipe.s3_way_q == u_bank.u_mshr.way_q[m]))) begin
+        s3_pin_bad = 1'b1;
+      end
+    end
+  end
+  lemma_s3_pins_a :
+  assert property (@(posedge clk_i) !rst_ni || !s3_pin_bad);
