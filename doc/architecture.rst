@@ -827,8 +827,9 @@ Protocol models
 ---------------
 
 Two Murphi models in ``model/`` are checked with rumur by ``make model``. ``svl2_protocol.m``
-holds the messages between the L1s, the io bridge and one bank, with each tag pipe pass taken as
-one atomic step. A message that its receiver does not expect in its current state is an error.
+holds the messages between the L1s, the io bridge, the maintenance sequencer and one bank, with
+each tag pipe pass taken as one atomic step. A message that its receiver does not expect in its
+current state is an error.
 ``svl2_pipe.m`` holds one bank's tag pipe cycle by cycle, with the S3 decision made from the
 state before each edge, the grant and response reservations, the wait pool and the MSHR unit's
 victim release and free.
@@ -837,11 +838,30 @@ Both models check a single writer, inclusion, one transaction per line and freed
 deadlock. The protocol model also checks the data value of every valid L1 copy (tracked as
 fresh or stale, with every store and io write making its own copy the only fresh one), that no
 snoop overtakes a grant of its line, that a grant ID is not reused before its ACK, that no two
-memory writes of a line are in flight, and that an io write leaves no L1 copy. The pipe model
+memory writes of a line are in flight, that an io write leaves no L1 copy, and that no write is
+lost, that is, in every state some copy of each line holds its last written value. The pipe model
 also checks the grant and response slot counts, that no request is lost or duplicated, that no
 waiter sits on a released lock and that two operations of a set are never in the pipe at once.
 Each model lists cover statements for the races it must reach, and a run fails when one is not
 hit.
+
+The protocol model runs one maintenance operation at a time when ``CmoEnable`` is set. Its step,
+by address or by set and way, is a request that needs no grant entry or response slot, and the
+pass decides it as section Maintenance steps in the bank describes. A miss does nothing, a
+locked line waits or is refused, and a line with nothing to do is kept or invalidated. Otherwise
+the step takes an MSHR whose victim record is its own line, and a CLEAN that finds an owner
+snoops it first. A refused step is resent once the bank has a free MSHR and a free wait entry.
+When no MSHR works for the operation, it waits for the write-backs pending at that moment and
+for the victims still owed a buffer, and then ends, as BUSY drops.
+
+The model checks the line as the operation leaves it when the step's MSHR releases it. After CLEAN
+the line is valid, clean and not exclusive, no core holds it in E or M, and the newest copy on the
+memory side (write-back buffer, write in flight or memory) holds the last written value. After INV
+and CLEAN_INV neither the L2 nor any L1 holds the line, and after CLEAN_INV the memory side holds
+the last written value. INV drops dirty data, so its memory side copy becomes the line's value
+from then on, and the no-lost-write check is not made while an INV works on the line. When a CLEAN
+or CLEAN_INV ends, memory holds the last value written before the step, or the line was written
+since.
 
 Deadlock freedom is an invariant in the protocol model. In every state either the bank is
 quiescent or a rule other than a new core or io request is enabled, so cores that stop issuing
@@ -849,10 +869,18 @@ can always drain. The pipe model checks the same by a draining flag, after which
 nothing new. A run fails on any error, on a state with no enabled rule, on an unreached cover,
 and when it passes five minutes or 4 GB.
 
-Every run is a model with some of its constants changed by ``model/model.mk``. The protocol
-runs have one bank with one set of one way, two lines, one MSHR, one wait entry, one
-write-back buffer, one memory write in flight, one response slot and one snoop slot per core,
-and one grant entry per core (two for the io run). The pipe runs have two sets of one way.
+Every run is a model with some of its constants changed by ``model/model.mk``. The protocol runs
+have one bank with one set of one way, two lines (one for ``svl2_protocol_cmo_cores``), one MSHR,
+one wait entry, one write-back buffer, one memory write in flight, one response slot and one snoop
+slot per core, and one grant entry per core (two for the io run). The pipe runs have two sets of
+one way.
+
+``make model-faults`` applies each planted fault of ``model/faults.tsv`` to a copy of its run's
+model and fails unless every copy fails its run. The nine faults are in the maintenance steps: an
+INV that keeps its dirty data, with and without an MSHR, a CLEAN that drops the owner's data or
+reads the line out before the snoop, a CLEAN_INV without a buffer for an owned clean line, an INV
+that snoops no core, a step that ignores request locks, and an end that waits neither for pending
+writes nor for victims owed a buffer.
 
 .. list-table:: Model runs (``make model``, two threads)
    :header-rows: 1
@@ -866,37 +894,53 @@ and one grant entry per core (two for the io run). The pipe runs have two sets o
    * - ``svl2_protocol_clean_unique``
      - Two cores, ReadShared, ReadUnique, CleanUnique, stores and WriteBack
      - 974,536
-     - 39 s
+     - 45 s
      - Evict and silent drops
    * - ``svl2_protocol_evict``
      - Two cores, as above with Evict in place of CleanUnique
      - 1,058,917
-     - 45 s
+     - 40 s
      - CleanUnique and silent drops
    * - ``svl2_protocol_drop``
      - Two cores, as above with silent drops of clean lines in place of CleanUnique
      - 930,991
-     - 43 s
+     - 42 s
      - CleanUnique and Evict
+   * - ``svl2_protocol_all``
+     - Two cores with CleanUnique, Evict and silent drops together
+     - 4,556,692
+     - 233 s
+     - Nothing beyond the common limits below
    * - ``svl2_protocol_io``
      - One core with every request, and the io bridge with reads, full-line and partial writes
      - 946,972
-     - 33 s
+     - 37 s
      - Snoops between two cores
+   * - ``svl2_protocol_cmo``
+     - One core with every request, and CLEAN, INV and CLEAN_INV by address and by set and way
+     - 248,407
+     - 9 s
+     - Snoops between two cores
+   * - ``svl2_protocol_cmo_cores``
+     - Three cores with every request and the maintenance operations of ``svl2_protocol_cmo``,
+       on one line
+     - 1,130,057
+     - 58 s
+     - Victims, pinned ways, and a core's second transaction
    * - ``svl2_pipe``
      - Two cores, two MSHRs, one wait entry, one line per set
      - 329,072
-     - 37 s
+     - 44 s
      - Victims and pinned ways
    * - ``svl2_pipe_mshr1``
      - As ``svl2_pipe`` with one MSHR
      - 187,420
-     - 14 s
+     - 18 s
      - Victims and pinned ways
    * - ``svl2_pipe_wait2``
      - As ``svl2_pipe`` with two wait entries
      - 322,662
-     - 37 s
+     - 34 s
      - Victims and pinned ways
    * - ``svl2_pipe_victim``
      - One core, three lines with two sharing set 0
@@ -904,19 +948,29 @@ and one grant entry per core (two for the io run). The pipe runs have two sets o
      - 4 s
      - Snoops between two cores
 
-The times were measured with the machine shared by other jobs. The three two-core protocol runs
-each enable one of CleanUnique, Evict and silent drops, because the model with all three did not
-finish within five minutes (over 7 million states explored, with the queue not yet empty). So
-the races between one core's CleanUnique and the other core's Evict or silent drop are not
-checked, and neither is an Evict meeting a silent drop of the other core. The io run has all
-three with its one core.
+The times were measured with the machine shared by other jobs, at a load of about 15 on eight
+cores. ``svl2_protocol_all`` runs the two-core model with CleanUnique, Evict and silent drops
+together and is not cut down. It took 177 s and 233 s in two runs, so a more heavily loaded
+machine can take it past the five-minute limit, and the run then fails. The three runs that
+enable one of the three each are kept as shorter checks.
+
+The maintenance runs are cut in two ways. ``svl2_protocol_cmo`` keeps two lines, so a step
+meets victims, pinned ways and write-backs of the other line, but its one core has no other core
+to snoop. ``svl2_protocol_cmo_cores`` has three cores on one line, so a step meets the snoops,
+WriteBacks, Evicts and CleanUniques of several cores, but no miss evicts a line, and a core never
+has a second transaction open. Its covers that need a victim or a second transaction are met by
+construction. Two cores with two lines and maintenance passed 10 million states without
+finishing within ten minutes and are not run. No run holds maintenance with the io bridge, so a
+step that meets a partial io write is not checked.
 
 Every protocol run leaves out what one bank with one way and one MSHR cannot show. No two
 transactions hold locks at once, every miss evicts the other line, and the victim is never
 chosen among ways. The pipe runs check two MSHRs and two wait entries with pass timing, but
 their cores send only ReadUnique and WriteBack, and data, write-back buffers and the memory side
 are left to the protocol model. Neither model holds partitions, quotas, tokens, SECDED errors,
-AXI error responses, maintenance operations or reset. CREDIT is abstracted in both. A retried
+AXI error responses or reset, and the pipe model holds no maintenance steps. A maintenance
+operation's PART_RETRY count, its ERROR on a failed write-back and the one-in-eight step rate are
+not modeled. CREDIT is abstracted in both. A retried
 request is resent once the bank has a free MSHR and a free wait entry, so the credit counts and
 the order of CREDIT messages are not checked here. The two banks are independent, since a line
 belongs to one bank, and only one is modeled.

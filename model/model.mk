@@ -14,7 +14,8 @@ RUMUR_FLAGS := --threads $(MODEL_THREADS) --deadlock-detection stuck \
 MODEL_CFLAGS := -O2 -mcx16
 
 # each run is a model with some of its constants changed; the check fails if one is missing
-MODEL_RUNS := svl2_protocol_clean_unique svl2_protocol_evict svl2_protocol_drop svl2_protocol_io \
+MODEL_RUNS := svl2_protocol_clean_unique svl2_protocol_evict svl2_protocol_drop svl2_protocol_all \
+  svl2_protocol_io svl2_protocol_cmo svl2_protocol_cmo_cores \
   svl2_pipe svl2_pipe_mshr1 svl2_pipe_wait2 svl2_pipe_victim
 MODEL_BINS := $(addprefix $(MODEL_DIR)/,$(MODEL_RUNS))
 
@@ -24,8 +25,14 @@ MODEL_FROM_svl2_protocol_evict := svl2_protocol
 MODEL_SET_svl2_protocol_evict := CleanUniqueEnable:false DropEnable:false
 MODEL_FROM_svl2_protocol_drop := svl2_protocol
 MODEL_SET_svl2_protocol_drop := CleanUniqueEnable:false EvictEnable:false
+MODEL_FROM_svl2_protocol_all := svl2_protocol
+MODEL_SET_svl2_protocol_all :=
 MODEL_FROM_svl2_protocol_io := svl2_protocol
 MODEL_SET_svl2_protocol_io := CoreCount:1 IoEnable:true GrantCount:2
+MODEL_FROM_svl2_protocol_cmo := svl2_protocol
+MODEL_SET_svl2_protocol_cmo := CoreCount:1 CmoEnable:true
+MODEL_FROM_svl2_protocol_cmo_cores := svl2_protocol
+MODEL_SET_svl2_protocol_cmo_cores := CoreCount:3 LineCount:1 CmoEnable:true
 MODEL_FROM_svl2_pipe := svl2_pipe
 MODEL_SET_svl2_pipe :=
 MODEL_FROM_svl2_pipe_mshr1 := svl2_pipe
@@ -35,7 +42,7 @@ MODEL_SET_svl2_pipe_wait2 := WaitCount:2
 MODEL_FROM_svl2_pipe_victim := svl2_pipe
 MODEL_SET_svl2_pipe_victim := CoreCount:1 LineCount:3
 
-.PHONY: model $(addprefix model-run-,$(MODEL_RUNS))
+.PHONY: model model-faults $(addprefix model-run-,$(MODEL_RUNS))
 .NOTPARALLEL: model
 
 model: $(addprefix model-run-,$(MODEL_RUNS))
@@ -70,3 +77,11 @@ $(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_DIR)/%
 	  echo "$*: FAILED, log in $(MODEL_DIR)/$*.log"; \
 	  exit 1; \
 	fi
+
+# each planted fault of model/faults.tsv is applied to a copy of its run's model and must fail it
+MODEL_FAULT_RUNS := $(sort $(shell cut -f2 $(MODEL_SRC)/faults.tsv | tail -n +2))
+
+model-faults: $(addprefix $(MODEL_DIR)/,$(addsuffix .m,$(MODEL_FAULT_RUNS)))
+	python3 $(MODEL_SRC)/faults.py --table $(MODEL_SRC)/faults.tsv --model-dir $(MODEL_DIR) \
+	  --rumur $(RUMUR) --rumur-flags "$(RUMUR_FLAGS)" --cc $(MODEL_CC) --cflags "$(MODEL_CFLAGS)" \
+	  --time-limit $(MODEL_TIME_LIMIT) --memory-kb $(MODEL_MEMORY_KB)

@@ -8,7 +8,8 @@
 -- response slot, and the bank takes a snoop response when the core sends it.
 -- CREDIT is abstracted: a retried request is resent once the bank has a free
 -- MSHR and a free wait entry. Data is tracked as fresh or stale, and a store
--- or an io write makes its own copy the only fresh one.
+-- or an io write makes its own copy the only fresh one. A maintenance step is
+-- a request of the sequencer, which runs one operation at a time.
 --
 -- Deadlock freedom is an invariant. In every state the bank is quiescent or
 -- a rule other than a new core or io request is enabled, so cores that stop
@@ -30,6 +31,8 @@ const
   CleanUniqueEnable: true;
   EvictEnable: true;
   DropEnable: true;
+  CmoEnable: false;
+  CmoByWayEnable: true;
 
 type
   core_t: scalarset(CoreCount);
@@ -50,7 +53,7 @@ type
 
   mesi_t: enum { I, S, E, M };
   op_t: enum { READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE, WRITE_BACK, EVICT,
-               IO_READ, IO_WRITE_FULL, IO_WRITE_PART };
+               IO_READ, IO_WRITE_FULL, IO_WRITE_PART, CMO_CLEAN, CMO_INV, CMO_CLEAN_INV };
   rsp_op_t: enum { GRANT_S, GRANT_E, GRANT_E_DATALESS, COMP, RETRY };
   snp_op_t: enum { SNP_SHARED, SNP_INV };
   -- per target: decided, sent, then answered with final S (kept) or I (dropped)
@@ -60,6 +63,8 @@ type
   wait_kind_t: enum { WAIT_LINE, WAIT_VICTIM, WAIT_PINNED };
   wbuf_state_t: enum { WBUF_FREE, WBUF_HELD, WBUF_WRITE };
   io_state_t: enum { IO_IDLE, IO_ACTIVE, IO_RETRIED };
+  -- a maintenance operation: its step is answered, then its MSHR works, then it waits for writes
+  cmo_state_t: enum { CMO_IDLE, CMO_RETRIED, CMO_WAITING, CMO_WORKING, CMO_ENDING };
 
   request_t: record
     io: boolean;
@@ -138,6 +143,8 @@ type
     vwbuf: wbuf_t;
     vread: boolean;
     vl1_dirty: boolean;
+    cmo: boolean;
+    vend: boolean;
   end;
 
   wait_entry_t: record
@@ -151,16 +158,26 @@ type
     state: wbuf_state_t;
     line: line_t;
     data: data_t;
+    ending: boolean;
   end;
 
   write_rec_t: record
     line: line_t;
     data: data_t;
+    ending: boolean;
   end;
 
   io_rec_t: record
     state: io_state_t;
     req: request_t;
+  end;
+
+  -- written: the line got a new value after the step took it
+  cmo_rec_t: record
+    state: cmo_state_t;
+    op: op_t;
+    line: line_t;
+    written: boolean;
   end;
 
 var
@@ -182,8 +199,14 @@ var
   writen: write_cnt_t;
   mem: array[line_t] of data_t;
   io: io_rec_t;
+  cmo: cmo_rec_t;
 
 -- lookups
+
+function is_cmo(op: op_t): boolean;
+begin
+  return op = CMO_CLEAN | op = CMO_INV | op = CMO_CLEAN_INV;
+end;
 
 function grant_holds(c: core_t; l: line_t): boolean;
 begin
@@ -197,7 +220,7 @@ end;
 
 function rsv_ok(r: request_t): boolean;
 begin
-  if r.io then
+  if r.io | is_cmo(r.op) then
     return true;
   end;
   return grant_free(r.core) & rspn[r.core] < RspSlots;
@@ -271,6 +294,11 @@ end;
 
 procedure make_stale(l: line_t);
 begin
+  if (cmo.state = CMO_WORKING | cmo.state = CMO_ENDING) & !isundefined(cmo.line) then
+    if cmo.line = l then
+      cmo.written := true;
+    end;
+  end;
   mem[l] := STALE;
   for c: core_t do
     if l1[c][l].state != I then
@@ -308,6 +336,48 @@ begin
     if i < writen & writes[i].line = l then
       writes[i].data := STALE;
     end;
+  end;
+end;
+
+-- the newest copy on the memory side: a write-back buffer, then a write in flight, then memory
+
+function memory_fresh(l: line_t): boolean;
+begin
+  for b: wbuf_t do
+    if wbufs[b].state != WBUF_FREE & wbufs[b].line = l then
+      return !isundefined(wbufs[b].data) & wbufs[b].data = FRESH;
+    end;
+  end;
+  for i: write_pos_t do
+    if i < writen & writes[i].line = l then
+      return writes[i].data = FRESH;
+    end;
+  end;
+  return mem[l] = FRESH;
+end;
+
+-- INV drops every newer copy, so the memory side's copy becomes the line's value
+
+procedure discard_to_memory(l: line_t);
+var
+  found: boolean;
+begin
+  make_stale(l);
+  found := false;
+  for b: wbuf_t do
+    if wbufs[b].state != WBUF_FREE & wbufs[b].line = l & !isundefined(wbufs[b].data) then
+      wbufs[b].data := FRESH;
+      found := true;
+    end;
+  end;
+  for i: write_pos_t do
+    if !found & i < writen & writes[i].line = l then
+      writes[i].data := FRESH;
+      found := true;
+    end;
+  end;
+  if !found then
+    mem[l] := FRESH;
   end;
 end;
 
@@ -368,6 +438,10 @@ procedure retry(r: request_t);
 begin
   if r.io then
     io.state := IO_RETRIED;
+  elsif is_cmo(r.op) then
+    cmo.state := CMO_RETRIED;
+    cmo.line := r.line;
+    undefine cmo.written;
   else
     cover "retry" true;
     send_rsp(r.core, RETRY, r.line);
@@ -479,6 +553,8 @@ begin
       mshrs[m].vwbuf_held := true;
       wbufs[b].state := WBUF_HELD;
       wbufs[b].line := mshrs[m].vline;
+      wbufs[b].ending := mshrs[m].vend;
+      mshrs[m].vend := false;
     end;
   end;
 end;
@@ -492,6 +568,7 @@ begin
   end;
   writes[writen].line := wbufs[b].line;
   writes[writen].data := wbufs[b].data;
+  writes[writen].ending := wbufs[b].ending;
   writen := writen + 1;
   undefine wbufs[b];
   wbufs[b].state := WBUF_FREE;
@@ -539,6 +616,154 @@ begin
   end;
 end;
 
+-- maintenance step pass: a miss does nothing, a locked line waits, and work takes an MSHR
+-- whose victim record is the step's own line
+
+procedure cmo_step_done(l: line_t);
+begin
+  cmo.state := CMO_WORKING;
+  cmo.line := l;
+  cmo.written := false;
+end;
+
+procedure cmo_pass(r: request_t; replay: boolean; own: mshr_t;
+                   wait_ok: boolean; var waited: boolean;
+                   var kind: wait_kind_t; var holder: mshr_t);
+var
+  hit: boolean;
+  w: way_t;
+  m: mshr_t;
+  found: boolean;
+  work: boolean;
+  dirty: boolean;
+begin
+  waited := false;
+
+  hit := false;
+  for i: way_t do
+    if tags[i].valid & tags[i].line = r.line then
+      hit := true;
+      w := i;
+    end;
+  end;
+  if !hit then
+    cmo_step_done(r.line);
+    return;
+  end;
+
+  -- lock check
+  found := false;
+  for i: mshr_t do
+    if mshrs[i].busy & !(replay & i = own) then
+      if !mshrs[i].cmo & mshrs[i].req.line = r.line then
+        found := true;
+        holder := i;
+        kind := WAIT_LINE;
+      elsif mshrs[i].victim & mshrs[i].vline = r.line then
+        found := true;
+        holder := i;
+        kind := WAIT_VICTIM;
+      end;
+    end;
+  end;
+  if found then
+    assert !replay "maintenance replay meets another lock";
+    if wait_ok then
+      waited := true;
+    else
+      retry(r);
+    end;
+    return;
+  end;
+
+  -- work decision
+  dirty := tags[w].dirty;
+  switch r.op
+  case CMO_CLEAN:
+    work := tags[w].excl | dirty;
+  case CMO_INV:
+    work := any_present(w);
+  case CMO_CLEAN_INV:
+    work := any_present(w) | dirty;
+  else
+    error "maintenance op";
+  end;
+  if !work then
+    if r.op != CMO_CLEAN then
+      undefine tags[w];
+      tags[w].valid := false;
+      undefine dram[w];
+      if dirty then
+        discard_to_memory(r.line);
+      end;
+    end;
+    cmo_step_done(r.line);
+    return;
+  end;
+
+  if replay then
+    m := own;
+  elsif free_mshr_exists() then
+    found := false;
+    for i: mshr_t do
+      if !found & !mshrs[i].busy then
+        m := i;
+        found := true;
+      end;
+    end;
+  else
+    retry(r);
+    return;
+  end;
+
+  undefine mshrs[m];
+  mshrs[m].busy := true;
+  mshrs[m].cmo := true;
+  mshrs[m].req := r;
+  mshrs[m].way := w;
+  mshrs[m].victim := true;
+  mshrs[m].vline := r.line;
+  mshrs[m].vwbuf_held := false;
+  mshrs[m].vread := false;
+  mshrs[m].vl1_dirty := false;
+  mshrs[m].vend := false;
+  mshrs[m].phase := PH_DONE;
+  for o: core_t do
+    mshrs[m].vsnp[o] := SNP_IDLE;
+  end;
+  if r.op = CMO_CLEAN then
+    -- the line stays valid, and an owner is snooped with a request snoop
+    mshrs[m].vneed_wbuf := dirty | tags[w].excl;
+    mshrs[m].vdirty := dirty;
+    if tags[w].excl then
+      mshrs[m].phase := PH_SNOOP;
+      mshrs[m].snp_op := SNP_SHARED;
+      mshrs[m].buf_dirty := false;
+      for o: core_t do
+        mshrs[m].snp[o] := tags[w].pres[o] ? SNP_DECIDED : SNP_IDLE;
+      end;
+    end;
+  else
+    -- INV holds no buffer, so the dirty data of the L2 and of the cores is dropped
+    mshrs[m].vneed_wbuf := r.op = CMO_CLEAN_INV & (dirty | tags[w].excl);
+    mshrs[m].vdirty := r.op = CMO_CLEAN_INV & dirty;
+    for o: core_t do
+      if tags[w].pres[o] then
+        mshrs[m].vsnp[o] := SNP_DECIDED;
+      end;
+    end;
+    if !mshrs[m].vdirty then
+      undefine dram[w];
+    end;
+    undefine tags[w];
+    tags[w].valid := false;
+  end;
+  if mshrs[m].vneed_wbuf then
+    take_wbuf(m);
+  end;
+  cmo_step_done(r.line);
+end;
+
 procedure request_pass(r: request_t; replay: boolean; own: mshr_t;
                        wait_ok: boolean; var waited: boolean;
                        var kind: wait_kind_t; var holder: mshr_t);
@@ -549,13 +774,17 @@ var
   found: boolean;
   v: way_t;
 begin
+  if is_cmo(r.op) then
+    cmo_pass(r, replay, own, wait_ok, waited, kind, holder);
+    return;
+  end;
   waited := false;
 
   -- lock check
   found := false;
   for i: mshr_t do
     if mshrs[i].busy & !(replay & i = own) then
-      if mshrs[i].req.line = r.line then
+      if !mshrs[i].cmo & mshrs[i].req.line = r.line then
         found := true;
         holder := i;
         kind := WAIT_LINE;
@@ -586,12 +815,13 @@ begin
   end;
 
   if hit then
+    -- one core without io has no waiter that needs a snoop
+    cover "waiter takes over the MSHR" (CoreCount = 1 & !IoEnable) | (replay & needs_snoop(r, w));
     if !needs_snoop(r, w) then
       finish(r, w);
       return;
     end;
     if replay then
-      cover "waiter takes over the MSHR" true;
       m := own;
     elsif free_mshr_exists() then
       found := false;
@@ -607,6 +837,7 @@ begin
     end;
     undefine mshrs[m];
     mshrs[m].busy := true;
+    mshrs[m].cmo := false;
     mshrs[m].req := r;
     mshrs[m].way := w;
     mshrs[m].victim := false;
@@ -661,6 +892,7 @@ begin
 
   undefine mshrs[m];
   mshrs[m].busy := true;
+  mshrs[m].cmo := false;
   mshrs[m].req := r;
   mshrs[m].way := v;
   mshrs[m].phase := PH_FILL;
@@ -682,6 +914,7 @@ begin
     mshrs[m].vwbuf_held := false;
     mshrs[m].vread := false;
     mshrs[m].vl1_dirty := false;
+    mshrs[m].vend := false;
     for o: core_t do
       if tags[v].pres[o] then
         mshrs[m].vsnp[o] := SNP_DECIDED;
@@ -719,6 +952,34 @@ begin
   snpn[c] := snpn[c] + 1;
 end;
 
+-- a maintenance entry's line as the operation leaves it
+
+procedure check_cmo_release(m: mshr_t);
+var
+  l: line_t;
+  w: way_t;
+begin
+  l := mshrs[m].vline;
+  w := mshrs[m].way;
+  switch mshrs[m].req.op
+  case CMO_CLEAN:
+    assert tags[w].valid & tags[w].line = l & !tags[w].dirty & !tags[w].excl
+      "clean leaves the line valid, clean and not exclusive";
+    for c: core_t do
+      assert l1[c][l].state != E & l1[c][l].state != M "clean leaves no owner";
+    end;
+    assert memory_fresh(l) "clean sends the last written value to memory";
+  case CMO_CLEAN_INV:
+    assert !tags[w].valid & !l1_valid_somewhere(l) "clean and invalidate leaves no copy";
+    assert memory_fresh(l) "clean and invalidate sends the last written value to memory";
+  case CMO_INV:
+    assert !tags[w].valid & !l1_valid_somewhere(l) "invalidate leaves no copy";
+    discard_to_memory(l);
+  else
+    error "maintenance op";
+  end;
+end;
+
 procedure release_victim(m: mshr_t);
 var
   b: wbuf_t;
@@ -737,6 +998,9 @@ begin
   else
     assert !mshrs[m].vl1_dirty "victim dirty data without a buffer";
   end;
+  if mshrs[m].cmo then
+    check_cmo_release(m);
+  end;
   mshrs[m].victim := false;
   undefine mshrs[m].vline;
   undefine mshrs[m].vsnp;
@@ -746,6 +1010,7 @@ begin
   undefine mshrs[m].vwbuf;
   undefine mshrs[m].vread;
   undefine mshrs[m].vl1_dirty;
+  undefine mshrs[m].vend;
   for p: wait_pos_t do
     if p < waitn & waits[p].holder = m & waits[p].kind = WAIT_VICTIM then
       waits[p].ready := true;
@@ -782,7 +1047,8 @@ begin
       end;
     end;
     if mshrs[m].busy & mshrs[m].victim & !vsnoops_open(m) & victim_safe(m)
-       & mshrs[m].vwbuf_held = mshrs[m].vneed_wbuf then
+       & mshrs[m].vwbuf_held = mshrs[m].vneed_wbuf
+       & (!mshrs[m].cmo | mshrs[m].phase = PH_DONE) then
       release_victim(m);
     end;
     if mshrs[m].busy & mshrs[m].phase = PH_DONE & !mshrs[m].victim & !has_line_waiter(m) then
@@ -800,6 +1066,11 @@ begin
   request_pass(r, false, 0, wait_ok, waited, kind, holder);
   if waited then
     add_wait(r, kind, holder);
+    if is_cmo(r.op) then
+      cmo.state := CMO_WAITING;
+      cmo.line := r.line;
+      undefine cmo.written;
+    end;
   end;
   settle();
 end;
@@ -835,8 +1106,10 @@ begin
     assert mshrs[m].busy & mshrs[m].victim & mshrs[m].vsnp[c] = SNP_SENT
       "unexpected victim snoop response";
     mshrs[m].vsnp[c] := SNP_IDLE;
-    if rsp.dirty then
-      assert mshrs[m].vneed_wbuf & mshrs[m].vwbuf_held "victim dirty data has a buffer";
+    if rsp.dirty & !mshrs[m].vneed_wbuf then
+      assert mshrs[m].cmo & mshrs[m].req.op = CMO_INV "victim dirty data has a buffer";
+    elsif rsp.dirty then
+      assert mshrs[m].vwbuf_held "victim dirty data has a buffer";
       b := mshrs[m].vwbuf;
       wbufs[b].data := rsp.data;
       cover "dirty victim data from an L1" true;
@@ -895,7 +1168,7 @@ end;
 function can_read_victim(m: mshr_t): boolean;
 begin
   return mshrs[m].busy & mshrs[m].victim & mshrs[m].vdirty & mshrs[m].vwbuf_held
-       & !mshrs[m].vread;
+       & !mshrs[m].vread & (!mshrs[m].cmo | mshrs[m].phase = PH_DONE);
 end;
 
 function can_replay_line_waiter(m: mshr_t): boolean;
@@ -919,6 +1192,24 @@ begin
   return io.state = IO_RETRIED & credit_ok();
 end;
 
+function can_resend_cmo(): boolean;
+begin
+  return cmo.state = CMO_RETRIED & credit_ok();
+end;
+
+function can_end_cmo(): boolean;
+begin
+  return cmo.state = CMO_WORKING & !exists m: mshr_t do mshrs[m].busy & mshrs[m].cmo end;
+end;
+
+function can_finish_cmo(): boolean;
+begin
+  return cmo.state = CMO_ENDING
+       & !(exists b: wbuf_t do wbufs[b].state != WBUF_FREE & wbufs[b].ending end)
+       & !(exists i: write_pos_t do i < writen & writes[i].ending end)
+       & !(exists m: mshr_t do mshrs[m].busy & mshrs[m].victim & mshrs[m].vend end);
+end;
+
 function progress(): boolean;
 begin
   return (exists c: core_t do
@@ -932,7 +1223,8 @@ begin
           end)
        | (exists p: wait_pos_t do can_replay_ready_waiter(p) end)
        | (exists b: wbuf_t do can_send_write(b) end)
-       | writen > 0 | can_resend_io();
+       | writen > 0 | can_resend_io()
+       | can_resend_cmo() | can_end_cmo() | can_finish_cmo();
 end;
 
 -- start
@@ -979,6 +1271,8 @@ begin
   end;
   undefine io;
   io.state := IO_IDLE;
+  undefine cmo;
+  cmo.state := CMO_IDLE;
 end;
 
 -- L1 behaviour
@@ -1264,14 +1558,21 @@ ruleset m: mshr_t do
     if mshrs[m].buf_dirty then
       dram[w] := mshrs[m].buf;
       tags[w].dirty := true;
+      if mshrs[m].cmo then
+        mshrs[m].vdirty := true;
+      end;
     end;
     undefine mshrs[m].snp;
     undefine mshrs[m].snp_op;
     undefine mshrs[m].buf;
     undefine mshrs[m].buf_dirty;
-    -- a single core's snoop completions are all for io requests, which reserve nothing
-    cover "grant deferred after snoops" CoreCount = 1 | !rsv_ok(mshrs[m].req);
-    if rsv_ok(mshrs[m].req) then
+    -- one core's snoops serve io requests and steps, which reserve nothing, and with one line
+    -- a core holds no other grant
+    cover "grant deferred after snoops"
+      CoreCount = 1 | LineCount = 1 | !rsv_ok(mshrs[m].req);
+    if mshrs[m].cmo then
+      mshrs[m].phase := PH_DONE;
+    elsif rsv_ok(mshrs[m].req) then
       finish(mshrs[m].req, w);
       mshrs[m].phase := PH_DONE;
     else
@@ -1294,7 +1595,10 @@ ruleset m: mshr_t do
   var
     w: way_t;
   begin
-    cover "fill before the victim's snoops are in" mshrs[m].victim & vsnoops_open(m);
+    -- one line has no victim, and its core holds no other grant
+    cover "fill before the victim's snoops are in"
+      LineCount = 1 | (mshrs[m].victim & vsnoops_open(m));
+    cover "grant deferred after the fill" LineCount = 1 | !rsv_ok(mshrs[m].req);
     w := mshrs[m].way;
     assert !tags[w].valid "fill into a valid way";
     tags[w].valid := true;
@@ -1312,7 +1616,6 @@ ruleset m: mshr_t do
       finish(mshrs[m].req, w);
       mshrs[m].phase := PH_DONE;
     else
-      cover "grant deferred after the fill" true;
       mshrs[m].phase := PH_GRANT;
     end;
     settle();
@@ -1330,13 +1633,22 @@ ruleset m: mshr_t do
   rule "l2 victim read"
     can_read_victim(m)
   ==>
+  var
+    w: way_t;
   begin
+    w := mshrs[m].way;
     -- snoop data already in the buffer is newer, so the L2 copy is dropped
     if !mshrs[m].vl1_dirty then
-      wbufs[mshrs[m].vwbuf].data := dram[mshrs[m].way];
+      wbufs[mshrs[m].vwbuf].data := dram[w];
     end;
     mshrs[m].vread := true;
-    undefine dram[mshrs[m].way];
+    if mshrs[m].cmo & mshrs[m].req.op = CMO_CLEAN then
+      -- a CLEAN keeps the line and marks it clean in the same pass
+      assert tags[w].valid & tags[w].line = mshrs[m].vline "cleaned line stays in its way";
+      tags[w].dirty := false;
+    else
+      undefine dram[w];
+    end;
     settle();
   end;
 
@@ -1404,6 +1716,89 @@ ruleset i: write_pos_t do
   end;
 end;
 
+-- maintenance sequencer, one operation at a time
+
+procedure cmo_request(l: line_t);
+var
+  r: request_t;
+begin
+  r.io := false;
+  undefine r.core;
+  r.op := cmo.op;
+  r.line := l;
+  enter_request(r, waitn < WaitCount);
+end;
+
+ruleset op: op_t do
+
+  ruleset l: line_t do
+    rule "cmo by address"
+      CmoEnable & cmo.state = CMO_IDLE & is_cmo(op)
+    ==>
+    begin
+      cmo.op := op;
+      cmo_request(l);
+    end;
+  end;
+
+  -- a step by set and way takes the way's tag and goes on by address
+  ruleset w: way_t do
+    rule "cmo by set and way"
+      CmoEnable & CmoByWayEnable & cmo.state = CMO_IDLE & is_cmo(op)
+    ==>
+    begin
+      cmo.op := op;
+      if tags[w].valid then
+        cmo_request(tags[w].line);
+      else
+        cmo.state := CMO_WORKING;
+      end;
+    end;
+  end;
+
+end;
+
+rule "cmo resend"
+  can_resend_cmo()
+==>
+begin
+  cmo_request(cmo.line);
+end;
+
+-- BUSY then waits for every write-back pending now and for victims still owed a buffer
+rule "cmo end"
+  can_end_cmo()
+==>
+begin
+  for b: wbuf_t do
+    if wbufs[b].state != WBUF_FREE then
+      wbufs[b].ending := true;
+    end;
+  end;
+  for i: write_pos_t do
+    if i < writen then
+      writes[i].ending := true;
+    end;
+  end;
+  for m: mshr_t do
+    if mshrs[m].busy & mshrs[m].victim & mshrs[m].vneed_wbuf & !mshrs[m].vwbuf_held then
+      mshrs[m].vend := true;
+    end;
+  end;
+  cmo.state := CMO_ENDING;
+end;
+
+rule "cmo done"
+  can_finish_cmo()
+==>
+begin
+  if (cmo.op = CMO_CLEAN | cmo.op = CMO_CLEAN_INV) & !isundefined(cmo.line) then
+    assert mem[cmo.line] = FRESH | cmo.written "memory holds the cleaned value at DONE";
+  end;
+  undefine cmo;
+  cmo.state := CMO_IDLE;
+end;
+
 -- io bridge, one request at a time
 
 ruleset l: line_t; op: op_t do
@@ -1446,6 +1841,63 @@ begin
   return false;
 end;
 
+-- no lost write: the last written value is held somewhere, except while an INV drops it
+
+function fresh_kept(l: line_t): boolean;
+begin
+  if mem[l] = FRESH then
+    return true;
+  end;
+  for c: core_t do
+    if l1[c][l].state != I & l1[c][l].data = FRESH then
+      return true;
+    end;
+    if l1[c][l].busy & l1[c][l].op = WRITE_BACK & l1[c][l].wb_data = FRESH then
+      return true;
+    end;
+    for i: rsp_pos_t do
+      if i < rspn[c] & rspq[c][i].line = l & !isundefined(rspq[c][i].data) then
+        if rspq[c][i].data = FRESH then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  for w: way_t do
+    if !isundefined(dram[w]) & dram[w] = FRESH then
+      if (tags[w].valid & tags[w].line = l)
+         | (!tags[w].valid & exists n: mshr_t do
+              mshrs[n].busy & mshrs[n].way = w & mshrs[n].victim & mshrs[n].vline = l end) then
+        return true;
+      end;
+    end;
+  end;
+  for n: mshr_t do
+    if mshrs[n].busy & mshrs[n].req.line = l & !isundefined(mshrs[n].buf) then
+      if mshrs[n].buf = FRESH then
+        return true;
+      end;
+    end;
+    if mshrs[n].busy & mshrs[n].cmo & mshrs[n].req.op = CMO_INV & mshrs[n].victim
+       & mshrs[n].vline = l then
+      return true;
+    end;
+  end;
+  for b: wbuf_t do
+    if wbufs[b].state != WBUF_FREE & wbufs[b].line = l & !isundefined(wbufs[b].data) then
+      if wbufs[b].data = FRESH then
+        return true;
+      end;
+    end;
+  end;
+  for i: write_pos_t do
+    if i < writen & writes[i].line = l & writes[i].data = FRESH then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 function line_ok(l: line_t): boolean;
 var
   owners: 0..CoreCount;
@@ -1476,6 +1928,7 @@ begin
     end;
   end;
   assert locks <= 1 "one transaction per line";
+  assert fresh_kept(l) "no lost write";
   return true;
 end;
 
@@ -1521,8 +1974,9 @@ cover "victim snoop held by the grant table"
     & grant_holds(c, mshrs[m].vline)
   end end;
 
+-- one line has one write-back at a time
 cover "write-back held for a write slot"
-  exists b: wbuf_t do wbufs[b].state = WBUF_WRITE end;
+  LineCount = 1 | exists b: wbuf_t do wbufs[b].state = WBUF_WRITE end;
 
 cover "io request retried"
   !IoEnable | io.state = IO_RETRIED;
@@ -1531,7 +1985,7 @@ cover "victim waiter ready"
   exists p: wait_pos_t do p < waitn & waits[p].ready & waits[p].kind = WAIT_VICTIM end;
 
 cover "pinned waiter ready"
-  exists p: wait_pos_t do p < waitn & waits[p].ready & waits[p].kind = WAIT_PINNED end;
+  LineCount = 1 | exists p: wait_pos_t do p < waitn & waits[p].ready & waits[p].kind = WAIT_PINNED end;
 
 cover "io partial write recalls a dirty line"
   !IoEnable
@@ -1546,13 +2000,61 @@ cover "io read snoops an owner"
       mshrs[m].busy & mshrs[m].req.op = IO_READ & mshrs[m].phase = PH_SNOOP
     end;
 
+cover "maintenance step waits on a lock"
+  !CmoEnable | cmo.state = CMO_WAITING;
+
+cover "maintenance step retried"
+  !CmoEnable | cmo.state = CMO_RETRIED;
+
+cover "clean takes an owner's dirty data"
+  !CmoEnable
+  | exists m: mshr_t do
+      mshrs[m].busy & mshrs[m].cmo & mshrs[m].req.op = CMO_CLEAN & mshrs[m].phase = PH_SNOOP
+      & mshrs[m].buf_dirty
+    end;
+
+cover "clean holds a buffer for a dirty line"
+  !CmoEnable
+  | exists m: mshr_t do
+      mshrs[m].busy & mshrs[m].cmo & mshrs[m].req.op = CMO_CLEAN & can_read_victim(m)
+    end;
+
+cover "clean and invalidate takes a core's dirty data"
+  !CmoEnable
+  | exists m: mshr_t do
+      mshrs[m].busy & mshrs[m].cmo & mshrs[m].req.op = CMO_CLEAN_INV & mshrs[m].victim
+      & mshrs[m].vl1_dirty
+    end;
+
+cover "invalidate waits for a core's answer"
+  !CmoEnable
+  | exists m: mshr_t do
+      mshrs[m].busy & mshrs[m].cmo & mshrs[m].req.op = CMO_INV & vsnoops_open(m)
+    end;
+
+cover "write parked behind a maintenance snoop"
+  !CmoEnable
+  | exists c: core_t do exists m: mshr_t do
+      wrq[c].valid & wrq[c].parked & mshrs[m].busy & mshrs[m].cmo
+      & mshrs[m].req.line = wrq[c].line
+    end end;
+
+cover "maintenance end waits for a write-back"
+  !CmoEnable
+  | (cmo.state = CMO_ENDING
+     & exists i: write_pos_t do i < writen & writes[i].ending end);
+
+cover "maintenance end waits for a victim's buffer"
+  !CmoEnable | LineCount = 1
+  | exists m: mshr_t do mshrs[m].busy & mshrs[m].victim & mshrs[m].vend end;
+
 invariant "coherence"
   (forall l: line_t do line_ok(l) end) & (forall w: way_t do way_ok(w) end);
 
 function quiescent(): boolean;
 begin
   return (forall m: mshr_t do !mshrs[m].busy end)
-       & waitn = 0 & writen = 0 & io.state = IO_IDLE
+       & waitn = 0 & writen = 0 & io.state = IO_IDLE & cmo.state = CMO_IDLE
        & (forall b: wbuf_t do wbufs[b].state = WBUF_FREE end)
        & (forall c: core_t do
             !wrq[c].valid & rspn[c] = 0 & snpn[c] = 0
