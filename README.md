@@ -207,15 +207,32 @@ svl2_port, svl2_bank and svl2_top is not laid out.
 
 The coverage figures count Verilator's line points (one per statement block) and branch points
 over the RTL files, merged over every configuration and instance, from the unit testbenches and
-the whole top-level test list of the cpu build, known issues included. The exclusions are listed
-with their reasons in `dv/coverage/exclusions.txt` and are assertion-only code, unreachable
-defaults of full cases and the RAM wrappers' elaboration-time macro choice. The cover points are
-cover properties in `dv/tb/svl2_tb_cover.sv`, bound by module type into the tag pipe, MSHR,
-memory, write-back buffer, token and data units, and `build/coverage/report.txt` lists each with
-its count. On this machine, shared with other jobs and with `--jobs 2`, the unit part
-(`make coverage-unit`) took 41 minutes and the top-level part (`make coverage-test`) 17 minutes,
-14 of them building the two coverage models. The two parts were run separately, while
-`make coverage` runs them one after the other. The io build has not been covered.
+the whole top-level lists of both builds, known issues included. `make coverage` writes a report
+of the cpu build, one of the io build and one of the block over both builds, and only the block
+report decides. It fails when a file or the block is below 90% of its lines or of its branches,
+when a cover point is not hit, when an exclusion matches no point, when a test or unit run fails,
+and when a test of either list leaves no data file. The build reports give the same figures for
+one build and are not held to the target, because the io arms of shared files cannot be reached
+in the cpu build and the io cover points have no instance there. The exclusions are listed with
+their reasons in `dv/coverage/exclusions.txt`. They are assertion-only code, unreachable defaults
+of full cases, the RAM wrappers' elaboration-time macro choice, and arms that only a build
+parameter of no simulated configuration reaches (one bank, an odd number of partitions). The
+cover points are cover properties in `dv/tb/svl2_tb_cover.sv`, bound by module type into the tag
+pipe, MSHR, memory, write-back buffer, token, data, maintenance sequencer and io bridge units, and
+`build/coverage/report.txt` lists each with its count.
+
+The figures in the table come from the tree with the grant kind function of the decision unit
+written with a result variable. Its top-level lists ran with `dv/run_tests.py --coverage --jobs 2
+--build-jobs 2`, one configuration of one build at a time, and its tag pipe and io slave unit
+runs with `make unit-tagpipe unit-io COVERAGE=1`. The other unit runs come from a `make coverage
+JOBS=2` of the tree before that change, which differs only in the decision unit, and those units
+do not compile it. Three line points and one branch point of the decision unit stay unhit although
+the tests reach them. They are the arms of its admission function, which end in a return, and
+Verilator 5.052 counts no such arm, as it counted none of the grant kind arms before their
+rewrite. The one io bridge line left unhit is the default arm of its response case, which only a
+grant sent to the bridge would reach.
+
+COVERAGE_TIMES_PLACEHOLDER
 
 ## Formal verification
 
