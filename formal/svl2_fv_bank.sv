@@ -807,7 +807,7 @@ module svl2_fv_bank (
 `endif
   localparam int unsigned MemBound = `SVL2_FV_MEM_BOUND;
   localparam int unsigned L1Bound = `SVL2_FV_L1_BOUND;
-  // counters saturate one above their bound, which is all that the checks compare
+  // each counter is wide enough to pass its bound by one, and saturates
   localparam int unsigned WaitBits = $clog2(ResponseBound + 2);
   localparam int unsigned AgeBits = $clog2((MemBound > L1Bound ? MemBound : L1Bound) + 2);
 
