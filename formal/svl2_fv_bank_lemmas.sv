@@ -959,3 +959,179 @@
   end
   lemma_s3_pins_a :
   assert property (@(posedge clk_i) !rst_ni || !s3_pin_bad);
+
+  // Snoops. A decided snoop is to do, then in its core's queue, then answered by the l1 and
+  // waiting in the l1's answer slot, in exactly one place until its answer arrives. Its set is
+  // pending only while its entry waits for it.
+  logic snoop_bad;
+  always_comb begin
+    snoop_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (u_bank.u_snoop.req_pend_q[m] != '0 && !(u_bank.u_mshr.phase_q[m] == PhWait
+          && u_bank.u_mshr.need_snoop_q[m] && !u_bank.u_mshr.snoop_done_q[m]
+          && u_bank.u_snoop.req_line_q[m] == u_bank.u_mshr.req_q[m].line)) begin
+        snoop_bad = 1'b1;
+      end
+      if (u_bank.u_mshr.phase_q[m] == PhWait && u_bank.u_mshr.need_snoop_q[m]
+          && !u_bank.u_mshr.snoop_done_q[m] && u_bank.u_snoop.req_pend_q[m] == '0) begin
+        snoop_bad = 1'b1;
+      end
+      if ((u_bank.u_snoop.vic_pend_q[m] != '0) != (u_bank.u_mshr.vic_lock_q[m]
+          && u_bank.u_mshr.vic_snoop_q[m])) begin
+        snoop_bad = 1'b1;
+      end
+      if (u_bank.u_snoop.vic_pend_q[m] != '0
+          && u_bank.u_snoop.vic_line_q[m] != u_bank.u_mshr.vic_line_q[m]) begin
+        snoop_bad = 1'b1;
+      end
+      for (int unsigned c = 0; c < Cores; c++) begin
+        logic [2:0] req_places;
+        logic [2:0] vic_places;
+        if ((u_bank.u_snoop.req_todo_q[m][c] && !u_bank.u_snoop.req_pend_q[m][c])
+            || (u_bank.u_snoop.vic_todo_q[m][c] && !u_bank.u_snoop.vic_pend_q[m][c])) begin
+          snoop_bad = 1'b1;
+        end
+        // a grant of a snooped line to the snooped core holds the snoop back until its ACK
+        if (u_bank.u_snoop.grant_valid_q[c]
+            && ((u_bank.u_snoop.req_pend_q[m][c] && u_bank.u_snoop.grant_line_q[c]
+                 == u_bank.u_snoop.req_line_q[m] && !(u_bank.u_snoop.req_todo_q[m][c]
+                 && u_bank.u_snoop.req_block_q[m][c]))
+                || (u_bank.u_snoop.vic_pend_q[m][c] && u_bank.u_snoop.grant_line_q[c]
+                    == u_bank.u_snoop.vic_line_q[m] && !(u_bank.u_snoop.vic_todo_q[m][c]
+                    && u_bank.u_snoop.vic_block_q[m][c])))) begin
+          snoop_bad = 1'b1;
+        end
+        if ((u_bank.u_snoop.req_block_q[m][c] && !(u_bank.u_snoop.grant_valid_q[c]
+             && u_bank.u_snoop.grant_line_q[c] == u_bank.u_snoop.req_line_q[m]))
+            || (u_bank.u_snoop.vic_block_q[m][c] && !(u_bank.u_snoop.grant_valid_q[c]
+                && u_bank.u_snoop.grant_line_q[c] == u_bank.u_snoop.vic_line_q[m]))) begin
+          snoop_bad = 1'b1;
+        end
+        req_places = 3'(u_bank.u_snoop.req_todo_q[m][c]);
+        vic_places = 3'(u_bank.u_snoop.vic_todo_q[m][c]);
+        for (int unsigned e = 0; e < 2; e++) begin
+          logic slot;
+          svl2_snp_t entry;
+          logic live;
+          unique case (c)
+            0: begin
+              slot = u_bank.u_snoop.gen_core[0].u_queue.rd_ptr_q ^ 1'(e);
+              entry = u_bank.u_snoop.gen_core[0].u_queue.storage_q[slot];
+              live = 2'(e) < u_bank.u_snoop.gen_core[0].u_queue.count_q;
+            end
+            default: begin
+              slot = u_bank.u_snoop.gen_core[1].u_queue.rd_ptr_q ^ 1'(e);
+              entry = u_bank.u_snoop.gen_core[1].u_queue.storage_q[slot];
+              live = 2'(e) < u_bank.u_snoop.gen_core[1].u_queue.count_q;
+            end
+          endcase
+          if (live && entry.id.mshr == MaxMshrIdBits'(m)) begin
+            if (entry.id.victim) begin
+              vic_places += 3'd1;
+              if (entry.line != u_bank.u_snoop.vic_line_q[m] || entry.op != SNP_INV) begin
+                snoop_bad = 1'b1;
+              end
+            end else begin
+              req_places += 3'd1;
+              if (entry.line != u_bank.u_snoop.req_line_q[m]
+                  || entry.op != u_bank.u_snoop.req_op_q[m]) begin
+                snoop_bad = 1'b1;
+              end
+            end
+          end
+          if (live && (entry.id.mshr >= MaxMshrIdBits'(Mshrs) || entry.id.bank != 1'b0)) begin
+            snoop_bad = 1'b1;
+          end
+          if (ans_valid_q[c][e] && ans_q[c][e][3] == 1'(m)) begin
+            if (ans_q[c][e][2]) vic_places += 3'd1;
+            else req_places += 3'd1;
+          end
+        end
+        if (req_places != 3'(u_bank.u_snoop.req_pend_q[m][c])
+            || vic_places != 3'(u_bank.u_snoop.vic_pend_q[m][c])) begin
+          snoop_bad = 1'b1;
+        end
+      end
+    end
+  end
+  lemma_snoops_a :
+  assert property (@(posedge clk_i) !rst_ni || !snoop_bad);
+
+  // s4 grants no line that a snoop to the same core still waits for
+  logic grant_snoop_bad;
+  always_comb begin
+    grant_snoop_bad = 1'b0;
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      for (int unsigned c = 0; c < Cores; c++) begin
+        if (u_bank.grant_wr_valid && u_bank.grant_wr_core == 2'(c)
+            && ((u_bank.u_snoop.req_pend_q[m][c]
+                 && u_bank.u_snoop.req_line_q[m] == u_bank.grant_wr_line)
+                || (u_bank.u_snoop.vic_pend_q[m][c]
+                    && u_bank.u_snoop.vic_line_q[m] == u_bank.grant_wr_line))) begin
+          grant_snoop_bad = 1'b1;
+        end
+      end
+    end
+  end
+  lemma_grant_after_snoop_a :
+  assert property (@(posedge clk_i) !rst_ni || !grant_snoop_bad);
+
+  // Partition charges. A partition's use is its charged entries and its reservations, which
+  // are held where the mshr reservations are; a busy entry is charged to its request's
+  // partition, and the registered flags follow the use.
+  logic quota_bad;
+  always_comb begin
+    quota_bad = 1'b0;
+    for (int unsigned p = 0; p < Cfg.partitions; p++) begin
+      logic [3:0] held;
+      held = '0;
+      for (int unsigned m = 0; m < Mshrs; m++) begin
+        held += 4'(u_bank.u_quota.charged_q[m] && u_bank.u_quota.part_q[m][0] == 1'(p));
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        logic slot;
+        slot = u_bank.u_credit.u_offer.rd_ptr_q ^ 1'(e);
+        held += 4'(2'(e) < u_bank.u_credit.u_offer.count_q
+                   && u_bank.u_credit.u_offer.storage_q[slot].part[0] == 1'(p));
+      end
+      for (int unsigned s = 0; s < 3; s++) begin
+        held += 4'(stage_valid[s] && stage_req[s].part[0] == 1'(p)
+                   && (stage_kind[s] == OP_CREDIT || (stage_kind[s] == OP_REQ
+                       && stage_req[s].credited)));
+      end
+      held += 4'(u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_rsp_q.op == RSP_CREDIT
+                 && u_bank.u_data.d1_rsp_q.part[0] == 1'(p));
+      held += 4'(u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_rsp_q.op == RSP_CREDIT
+                 && u_bank.u_data.d2_rsp_q.part[0] == 1'(p));
+      for (int unsigned c = 0; c < Cores; c++) begin
+        held += 4'(rsp_valid[c] && rsp[c].op == RSP_CREDIT && rsp[c].part[0] == 1'(p));
+        held += 4'(rd_state_q[c] == RdQueued && rd_credited_q[c] && rd_part_q[c] == 1'(p));
+      end
+      for (int unsigned e = 0; e < WaitEntries; e++) begin
+        held += 4'(u_bank.u_mshr.u_wait_pool.entry_valid_q[e]
+                   && u_bank.u_mshr.u_wait_pool.entry_req_q[e].credited
+                   && u_bank.u_mshr.u_wait_pool.entry_req_q[e].part[0] == 1'(p));
+      end
+      if (held != 4'(u_bank.u_quota.use_q[p]) || u_bank.u_quota.use_q[p] > 2'(part_max_i[p])
+          || u_bank.u_quota.pause_q != '0 || u_bank.u_quota.below_min_q[p] != '0) begin
+        quota_bad = 1'b1;
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        if (u_bank.u_quota.below_max_q[p][k]
+            != (3'(u_bank.u_quota.use_q[p]) + 3'(k) < 3'(part_max_i[p]))) begin
+          quota_bad = 1'b1;
+        end
+      end
+    end
+    for (int unsigned m = 0; m < Mshrs; m++) begin
+      if (busy[m] && !(u_bank.u_quota.charged_q[m]
+          && u_bank.u_quota.part_q[m][0] == u_bank.u_mshr.req_q[m].part[0])) begin
+        quota_bad = 1'b1;
+      end
+      if (u_bank.u_quota.charged_q[m] && u_bank.u_mshr.free_q[m] && u_bank.entry_free_q[m]) begin
+        quota_bad = 1'b1;
+      end
+    end
+  end
+  lemma_quota_a :
+  assert property (@(posedge clk_i) !rst_ni || !quota_bad);
