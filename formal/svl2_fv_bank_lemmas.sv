@@ -1078,7 +1078,7 @@
 
   // Partition charges. A partition's use is its charged entries and its reservations, which
   // are held where the mshr reservations are; a busy entry is charged to its request's
-  // partition, and the registered flags follow the use.
+  // partition, and the registered flags follow the use once the pause after reset is over.
   logic quota_bad;
   always_comb begin
     quota_bad = 1'b0;
@@ -1113,11 +1113,11 @@
                    && u_bank.u_mshr.u_wait_pool.entry_req_q[e].part[0] == 1'(p));
       end
       if (held != 4'(u_bank.u_quota.use_q[p]) || u_bank.u_quota.use_q[p] > 2'(part_max_i[p])
-          || u_bank.u_quota.pause_q != '0 || u_bank.u_quota.below_min_q[p] != '0) begin
+          || (u_bank.u_quota.pause_q == '0 && u_bank.u_quota.below_min_q[p] != '0)) begin
         quota_bad = 1'b1;
       end
       for (int unsigned k = 0; k < 3; k++) begin
-        if (u_bank.u_quota.below_max_q[p][k]
+        if (u_bank.u_quota.pause_q == '0 && u_bank.u_quota.below_max_q[p][k]
             != (3'(u_bank.u_quota.use_q[p]) + 3'(k) < 3'(part_max_i[p]))) begin
           quota_bad = 1'b1;
         end
