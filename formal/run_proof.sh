@@ -15,6 +15,8 @@ result=$(cut -d' ' -f1 "$out/$name/status" 2>/dev/null)
 [ -n "$result" ] || result=ERROR
 if grep -q '^mode bmc' "$sby_file"; then
   bound="depth $(sed -n 's/^depth //p' "$sby_file")"
+elif grep -q '^smtbmc' "$sby_file"; then
+  bound="unbounded, k-induction depth $(sed -n 's/^depth //p' "$sby_file")"
 else
   bound=unbounded
 fi

@@ -70,7 +70,8 @@
   always_comb begin
     walk_bad = stage_valid != '0 || u_bank.u_mshr.vic_lock_q != '0
         || u_bank.u_mshr.u_wait_pool.entry_valid_q != '0
-        || u_bank.u_mshr.u_wait_pool.list_valid_q != '0;
+        || u_bank.u_mshr.u_wait_pool.list_valid_q != '0 || st_q != '0 || ack_owed_q != '0
+        || ans_valid_q != '0 || wr_state_q != '0;
     for (int unsigned m = 0; m < Mshrs; m++) begin
       walk_bad |= u_bank.u_mshr.phase_q[m] != PhIdle;
     end

@@ -1,0 +1,59 @@
+# bank invariants by k-induction over 3 cycles, strengthened by the lemmas in
+# svl2_fv_bank_lemmas.sv, each proved by the same induction
+# response_expected_a, single_writer_a, owner_recorded_a and inclusion_a do not close yet and are
+# removed here; bank.sby bounds them
+# the data path is cut as in bank.sby
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D SVL2_FV_LEMMAS -Werror=unconnected-input-port -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+prep -top svl2_fv_bank
+chformal -remove -assert c:response_expected_a c:single_writer_a c:owner_recorded_a c:inclusion_a
+cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../rtl/svl2_pkg.sv
+../rtl/svl2_fifo.sv
+../rtl/svl2_rr_arb.sv
+../rtl/svl2_sram_1r1w.sv
+../rtl/svl2_sram_sp.sv
+../rtl/svl2_secded_enc.sv
+../rtl/svl2_secded_dec.sv
+../rtl/svl2_repl.sv
+../rtl/svl2_tagpipe_decide.sv
+../rtl/svl2_tagpipe.sv
+../rtl/svl2_wait_pool.sv
+../rtl/svl2_mshr.sv
+../rtl/svl2_snoop.sv
+../rtl/svl2_data.sv
+../rtl/svl2_credit.sv
+../rtl/svl2_quota.sv
+../rtl/svl2_bank.sv
+svl2_fv_bank.sv
+svl2_fv_bank_lemmas.sv
+
+[file files.f]
+svl2_pkg.sv
+svl2_fifo.sv
+svl2_rr_arb.sv
+svl2_sram_1r1w.sv
+svl2_sram_sp.sv
+svl2_secded_enc.sv
+svl2_secded_dec.sv
+svl2_repl.sv
+svl2_tagpipe_decide.sv
+svl2_tagpipe.sv
+svl2_wait_pool.sv
+svl2_mshr.sv
+svl2_snoop.sv
+svl2_data.sv
+svl2_credit.sv
+svl2_quota.sv
+svl2_bank.sv
