@@ -904,7 +904,7 @@ module svl2_fv_bank (
 
   // induction lemmas of the unbounded proof
 `ifdef SVL2_FV_LEMMAS
-`include "svl2_fv_bank_lemmas.sv"
+  `include "svl2_fv_bank_lemmas.sv"
 `endif
 
 endmodule

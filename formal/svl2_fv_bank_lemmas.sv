@@ -1,6 +1,3 @@
-  // Induction lemmas of the bank proof, included into svl2_fv_bank. Each is an assertion proved
-  // by the same induction as the bank invariants, and none constrains the design.
-
   localparam int unsigned WaitEntries = Cfg.wait_entries;
   localparam int unsigned WaitKinds = 3;
   localparam logic [2:0] PhIdle = 3'd0;
@@ -23,7 +20,7 @@
         || !line_ok(req.line);
   endfunction
 
-  // a line held in the tag ram, and the way that holds it
+  // tag ram lookups
   function automatic logic ram_holds(line_addr_t line, int unsigned way);
     return row[line[0]].ways[way].valid && row[line[0]].ways[way].tag == 9'(line >> 1);
   endfunction
@@ -65,7 +62,7 @@
     end
   end
 
-  // reset walk: nothing moves before it ends
+  // idle during the reset walk
   logic walk_bad;
   always_comb begin
     walk_bad = stage_valid != '0 || u_bank.u_mshr.vic_lock_q != '0
@@ -79,7 +76,7 @@
   lemma_walk_idle_a :
   assert property (@(posedge clk_i) !rst_ni || u_bank.u_tagpipe.init_done_q || !walk_bad);
 
-  // the formal build has no scrub, maintenance or io ops
+  // no scrub, maintenance or io ops
   logic kinds_bad;
   always_comb begin
     kinds_bad = u_bank.u_data.scrub_live_q != '0 || u_bank.u_mshr.cmo_q != '0;
@@ -91,7 +88,7 @@
   lemma_kinds_a :
   assert property (@(posedge clk_i) !rst_ni || !kinds_bad);
 
-  // one op per set in s2 to s4, each on a line in play and in its own set
+  // one op per set in s2 to s4
   logic stage_bad;
   always_comb begin
     stage_bad = 1'b0;
@@ -107,7 +104,7 @@
   lemma_stage_sets_a :
   assert property (@(posedge clk_i) !rst_ni || !stage_bad);
 
-  // the rows that s2 to s4 carry are the rows in the ram
+  // carried rows match the ram
   logic row_bad;
   always_comb begin
     row_bad = 1'b0;
@@ -128,7 +125,7 @@
   lemma_stage_rows_a :
   assert property (@(posedge clk_i) !(rst_ni && init_done) || !row_bad);
 
-  // s3 hits exactly when its row holds its line, in the way it carries for a request
+  // s3 hit and hit way
   logic hit_bad;
   always_comb begin
     logic [1:0] match;
@@ -143,7 +140,7 @@
   lemma_s3_hit_a :
   assert property (@(posedge clk_i) !(rst_ni && init_done) || !hit_bad);
 
-  // valid ways hold tags in play
+  // tags in play
   logic tag_bad;
   always_comb begin
     tag_bad = 1'b0;
@@ -156,7 +153,7 @@
   lemma_tags_a :
   assert property (@(posedge clk_i) !(rst_ni && init_done) || !tag_bad);
 
-  // mshr entries: free entries idle, locks only on busy entries, lines in play
+  // mshr entries
   logic mshr_bad;
   always_comb begin
     mshr_bad = u_bank.u_mshr.free_count_q
@@ -179,8 +176,7 @@
   lemma_mshr_entries_a :
   assert property (@(posedge clk_i) !rst_ni || !mshr_bad);
 
-  // a busy entry's line is in the tag ram only in its own way, and a victim is out of it
-  // an entry waits for its fill until the fill pass leaves s4
+  // fill outstanding until the fill pass leaves s4
   logic [Mshrs-1:0] fill_pending;
   always_comb begin
     for (int unsigned m = 0; m < Mshrs; m++) begin
@@ -207,7 +203,7 @@
       if (u_bank.u_mshr.vic_lock_q[m] && ram_has(u_bank.u_mshr.vic_line_q[m])) begin
         lock_ram_bad = 1'b1;
       end
-      // a busy entry's way is empty or holds its line, and no other busy entry of the set has it
+      // own way
       if (busy[m] && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid
           && !ram_holds(u_bank.u_mshr.req_q[m].line, u_bank.u_mshr.way_q[m])) begin
         lock_ram_bad = 1'b1;
@@ -217,12 +213,14 @@
           && u_bank.u_mshr.way_q[0] == u_bank.u_mshr.way_q[1]) begin
         lock_ram_bad = 1'b1;
       end
-      // the line is in its way from the hit or the fill on
-      if (busy[m] && !fill_pending[m] && !ram_holds(u_bank.u_mshr.req_q[m].line, u_bank.u_mshr.way_q[m])) begin
+      // installed line
+      if (busy[m] && !fill_pending[m]
+          && !ram_holds(u_bank.u_mshr.req_q[m].line, u_bank.u_mshr.way_q[m])) begin
         lock_ram_bad = 1'b1;
       end
-      // a miss holds its way empty until the fill installs the line
-      if (busy[m] && fill_pending[m] && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid) begin
+      // empty way until the fill
+      if (busy[m] && fill_pending[m]
+          && row[u_bank.u_mshr.req_q[m].line[0]].ways[u_bank.u_mshr.way_q[m]].valid) begin
         lock_ram_bad = 1'b1;
       end
     end
@@ -230,7 +228,7 @@
   lemma_lock_ram_a :
   assert property (@(posedge clk_i) !(rst_ni && init_done) || !lock_ram_bad);
 
-  // a victim that s3 or s4 is about to evict is locked by no entry
+  // victims of s3 and s4 unlocked
   function automatic logic line_locked(line_addr_t line);
     logic found;
     found = 1'b0;
@@ -264,7 +262,7 @@
   lemma_victim_unlocked_a :
   assert property (@(posedge clk_i) !(rst_ni && init_done) || !victim_bad);
 
-  // a transaction that s4 starts finds its line unlocked by every other entry
+  // s4 starts only on unlocked lines
   logic start_bad;
   always_comb begin
     logic [0:0] own;
@@ -286,7 +284,7 @@
   lemma_start_unlocked_a :
   assert property (@(posedge clk_i) !rst_ni || !start_bad);
 
-  // wait pool lists: heads and tails are valid entries, and every valid entry is in one list
+  // wait pool lists
   logic wait_bad;
   always_comb begin
     logic [WaitEntries-1:0][2:0] lists_of;
@@ -318,8 +316,8 @@
   lemma_wait_lists_a :
   assert property (@(posedge clk_i) !rst_ni || !wait_bad);
 
-  // waiters: a line waiter on its holder's line, a pinned waiter in its holder's set; a victim
-  // waiter may outlive its victim when a line waiter takes the entry over
+  // A victim waiter may outlive its victim when a line waiter takes the entry over, so only
+  // line and pinned waiters are tied to their holder.
   logic waiter_bad;
   always_comb begin
     waiter_bad = 1'b0;
@@ -361,7 +359,7 @@
   lemma_request_fields_a :
   assert property (@(posedge clk_i) !rst_ni || !fields_bad);
 
-  // the abstract l1s keep their open transactions on lines in play
+  // l1 lines and ops
   logic l1_bad;
   always_comb begin
     l1_bad = 1'b0;
@@ -376,7 +374,7 @@
   lemma_l1_lines_a :
   assert property (@(posedge clk_i) !rst_ni || !l1_bad);
 
-  // ops in s2 to s4 come from a core
+  // op fields in s2 to s4
   logic op_bad;
   always_comb begin
     op_bad = 1'b0;
@@ -446,7 +444,7 @@
   lemma_stage_ops_a :
   assert property (@(posedge clk_i) !rst_ni || !op_bad);
 
-  // the row that s4 writes keeps the directory consistent
+  // row written by s4
   logic new_row_bad;
   always_comb begin
     row_t new_row;
@@ -467,7 +465,7 @@
   lemma_s4_row_a :
   assert property (@(posedge clk_i) !(rst_ni && init_done) || !stage_holds[2] || !new_row_bad);
 
-  // fifos: pointers that agree with the count
+  // fifo pointers
   function automatic logic fifo2_bad(logic rd_ptr, logic wr_ptr, logic [1:0] count);
     return count > 2'd2 || wr_ptr != (rd_ptr ^ count[0]);
   endfunction
@@ -490,7 +488,7 @@
   lemma_fifo_pointers_a :
   assert property (@(posedge clk_i) !rst_ni || !fifo_bad);
 
-  // retry credits: only cores and their two partitions are owed credits
+  // credit sources
   logic credit_bad;
   always_comb begin
     credit_bad = 1'b0;
@@ -513,7 +511,7 @@
   lemma_credit_sources_a :
   assert property (@(posedge clk_i) !rst_ni || !credit_bad);
 
-  // an entry in its pass or replay pass has exactly that op in s2 to s4
+  // mshr passes in the pipe
   logic pass_bad;
   always_comb begin
     pass_bad = 1'b0;
@@ -560,10 +558,8 @@
   lemma_passes_a :
   assert property (@(posedge clk_i) !rst_ni || !pass_bad);
 
-  // Retry credits. A reservation of an mshr and a wait entry is held from the credit pick until
-  // the credited request reaches s4: in the offer fifo, as a credit pass, as a CREDIT response,
-  // in the l1 and as the credited request in the pipe. A credited request that waits keeps its
-  // mshr reservation in the wait pool.
+  // A credited request that waits keeps its mshr reservation in the wait pool but not its wait
+  // entry reservation, so the two counts differ by the credited waiters.
   logic [3:0] credit_rsp_count;
   logic [3:0] credited_op_count;
   logic [3:0] credited_wait_count;
@@ -607,8 +603,7 @@
   lemma_reservations_a :
   assert property (@(posedge clk_i) !rst_ni || !reserve_bad);
 
-  // a waiter's holder is never a free entry: s3 saw its pin holder busy a cycle ago, and s4
-  // enqueues on a holder that s3 saw busy
+  // s3 saw the pin holder busy a cycle ago, so no waiter lands on a free entry
   logic holder_bad;
   always_comb begin
     logic [0:0] pin_holder;
@@ -632,10 +627,8 @@
   lemma_holder_busy_a :
   assert property (@(posedge clk_i) !rst_ni || !holder_bad);
 
-  // Where each core's open transactions are. A read in the bank is one request op in the pipe,
-  // one waiter, one entry that owes its grant or one grant or RETRY on its way, and a retried
-  // read is owed one credit, counted from the RETRY's decision in s4. A write in the bank is one write op in the pipe, and a processed
-  // write has one COMP on its way.
+  // Open transactions per core. A RETRY on its way already has its credit pending, so it
+  // counts on both sides.
   function automatic logic rsp_is(logic valid, rsp_op_e op, logic [1:0] kind);
     unique case (kind)
       2'd0: return valid && op inside {RSP_GRANT_S, RSP_GRANT_E, RSP_GRANT_E_DATALESS, RSP_RETRY};
@@ -690,7 +683,6 @@
         credits_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_CREDIT);
         rsp_slot_used[c] += 4'(stage_rsv_rsp[c][s]);
         grant_slot_used[c] += 4'(stage_rsv_grant[c][s]);
-        // a request op reserves its grant entry and slot, a write and a credit pass their slot
         if (stage_own[c][s] && ((stage_kind[s] == OP_REQ
             && !(stage_rsv_grant[c][s] && stage_rsv_rsp[c][s]))
             || (stage_kind[s] inside {OP_WRITE, OP_CREDIT}
@@ -745,9 +737,7 @@
   lemma_transactions_a :
   assert property (@(posedge clk_i) !rst_ni || !txn_bad);
 
-  // Victim progress. One entry at a time holds the write-back buffer, from its grant until its
-  // completion is sent, and the memory's buffer is busy exactly then. A victim read is in the
-  // pipe or the data unit from its issue until it lands.
+  // victim progress and the one write-back buffer
   logic victim_progress_bad;
   always_comb begin
     logic [1:0] holders;
@@ -796,14 +786,13 @@
   lemma_victim_progress_a :
   assert property (@(posedge clk_i) !rst_ni || !victim_progress_bad);
 
-  // the formal build has no io slots, so every response goes to a core's slot
+  // no io responses
   lemma_no_io_response_a :
   assert property (@(posedge clk_i) !rst_ni
       || !((u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_io_q)
            || (u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_io_q)));
 
-  // the open transactions carry the l1's own line, op, id and partition, and a grant entry is
-  // held from the grant until its ACK
+  // transaction fields and grant entries
   function automatic logic read_req_bad(svl2_bank_req_t req, int unsigned c);
     return req.line != line_addr_t'(rd_line_q[c]) || req.op != rd_op_q[c]
         || req.txn != txn_of(1'b0, rd_line_q[c]) || req.part != part_id_t'(rd_part_q[c])
@@ -886,12 +875,12 @@
   lemma_transaction_fields_a :
   assert property (@(posedge clk_i) !rst_ni || !fields_match_bad);
 
-  // every way is allowed here, so s3 lacks a victim only when s2 saw its set pinned
+  // every way is allowed, so only pins leave s3 without a victim
   lemma_s3_victim_a :
   assert property (@(posedge clk_i) !rst_ni || !stage_valid[1]
       || u_bank.u_tagpipe.s3_victim_ok_q || u_bank.u_tagpipe.s3_pin_any_q);
 
-  // a victim read carries the one buffer's index through the pipe and the data unit
+  // write-back buffer index
   logic wbuf_index_bad;
   always_comb begin
     wbuf_index_bad = (u_bank.u_data.d1_wbuf_valid_q && u_bank.u_data.d1_wbuf_q != '0)
@@ -903,13 +892,13 @@
   lemma_wbuf_index_a :
   assert property (@(posedge clk_i) !rst_ni || !wbuf_index_bad);
 
-  // age order: no entry is older than itself, and of two entries at most one is the older
+  // age order
   lemma_age_order_a :
   assert property (@(posedge clk_i) !rst_ni || (!u_bank.u_mshr.older_q[0][0]
       && !u_bank.u_mshr.older_q[1][1]
       && !(u_bank.u_mshr.older_q[0][1] && u_bank.u_mshr.older_q[1][0])));
 
-  // a fill and a victim read work on their entry's way
+  // fill and victim read ways
   lemma_own_way_a :
   assert property (@(posedge clk_i) !rst_ni
       || !((stage_valid[1] && stage_kind[1] inside {OP_FILL, OP_VREAD}
@@ -917,13 +906,12 @@
            || (stage_valid[2] && stage_kind[2] inside {OP_FILL, OP_VREAD}
                && u_bank.u_tagpipe.s4_way_q != stage_way[2])));
 
-  // no io transaction in the formal build
+  // no io entries
   lemma_no_io_entry_a :
   assert property (@(posedge clk_i) !rst_ni
       || (u_bank.u_mshr.io_install_q == '0 && u_bank.u_mshr.io_base_q == '0));
 
-  // the abstract memory holds a read open exactly for an entry that issued it and still
-  // waits for beats, and both count the same beats
+  // memory reads
   logic memory_bad;
   always_comb begin
     memory_bad = 1'b0;
@@ -943,8 +931,7 @@
   lemma_memory_reads_a :
   assert property (@(posedge clk_i) !rst_ni || !memory_bad);
 
-  // s2 saw the pins of every entry that is busy in s3's set now, so s3's victim is no busy
-  // entry's way
+  // pins seen by s3
   logic s3_pin_bad;
   always_comb begin
     s3_pin_bad = 1'b0;
@@ -961,9 +948,8 @@
   lemma_s3_pins_a :
   assert property (@(posedge clk_i) !rst_ni || !s3_pin_bad);
 
-  // Snoops. A decided snoop is to do, then in its core's queue, then answered by the l1 and
-  // waiting in the l1's answer slot, in exactly one place until its answer arrives. Its set is
-  // pending only while its entry waits for it.
+  // Each pending snoop is in exactly one place: to do, in its core's queue, or answered and
+  // waiting in the l1's answer slot.
   logic snoop_bad;
   always_comb begin
     snoop_bad = 1'b0;
@@ -992,7 +978,7 @@
             || (u_bank.u_snoop.vic_todo_q[m][c] && !u_bank.u_snoop.vic_pend_q[m][c])) begin
           snoop_bad = 1'b1;
         end
-        // a grant of a snooped line to the snooped core holds the snoop back until its ACK
+        // snoops held back by grants
         if (u_bank.u_snoop.grant_valid_q[c]
             && ((u_bank.u_snoop.req_pend_q[m][c] && u_bank.u_snoop.grant_line_q[c]
                  == u_bank.u_snoop.req_line_q[m] && !(u_bank.u_snoop.req_todo_q[m][c]
@@ -1058,7 +1044,7 @@
   lemma_snoops_a :
   assert property (@(posedge clk_i) !rst_ni || !snoop_bad);
 
-  // s4 grants no line that a snoop to the same core still waits for
+  // no grant over a pending snoop
   logic grant_snoop_bad;
   always_comb begin
     grant_snoop_bad = 1'b0;
@@ -1077,9 +1063,7 @@
   lemma_grant_after_snoop_a :
   assert property (@(posedge clk_i) !rst_ni || !grant_snoop_bad);
 
-  // Partition charges. A partition's use is its charged entries and its reservations, which
-  // are held where the mshr reservations are; a busy entry is charged to its request's
-  // partition, and the registered flags follow the use once the pause after reset is over.
+  // partition charges and reservations
   logic quota_bad;
   always_comb begin
     quota_bad = 1'b0;
