@@ -870,10 +870,10 @@ nothing new. A run fails on any error, on a state with no enabled rule, on an un
 and when it passes five minutes or 4 GB.
 
 Every run is a model with some of its constants changed by ``model/model.mk``. The protocol runs
-have one bank with one set of one way, two lines (one for ``svl2_protocol_cmo_cores``), one MSHR,
-one wait entry, one write-back buffer, one memory write in flight, one response slot and one snoop
-slot per core, and one grant entry per core (two for the io run). The pipe runs have two sets of
-one way.
+have one bank with one set of one way, two lines (one for ``svl2_protocol_cmo_cores`` and
+``svl2_protocol_cmo_io``), one MSHR, one wait entry, one write-back buffer, one memory write in
+flight, one response slot and one snoop slot per core, and one grant entry per core (two for the
+io runs). The pipe runs have two sets of one way.
 
 ``make model-faults`` applies each planted fault of ``model/faults.tsv`` to a copy of its run's
 model and fails unless every copy fails its run. The nine faults are in the maintenance steps: an
@@ -894,12 +894,12 @@ writes nor for victims owed a buffer.
    * - ``svl2_protocol_clean_unique``
      - Two cores, ReadShared, ReadUnique, CleanUnique, stores and WriteBack
      - 974,536
-     - 45 s
+     - 34 s
      - Evict and silent drops
    * - ``svl2_protocol_evict``
      - Two cores, as above with Evict in place of CleanUnique
      - 1,058,917
-     - 40 s
+     - 62 s
      - CleanUnique and silent drops
    * - ``svl2_protocol_drop``
      - Two cores, as above with silent drops of clean lines in place of CleanUnique
@@ -909,38 +909,44 @@ writes nor for victims owed a buffer.
    * - ``svl2_protocol_all``
      - Two cores with CleanUnique, Evict and silent drops together
      - 4,556,692
-     - 233 s
+     - 244 s
      - Nothing beyond the common limits below
    * - ``svl2_protocol_io``
      - One core with every request, and the io bridge with reads, full-line and partial writes
      - 946,972
-     - 37 s
+     - 40 s
      - Snoops between two cores
    * - ``svl2_protocol_cmo``
      - One core with every request, and CLEAN, INV and CLEAN_INV by address and by set and way
      - 248,407
-     - 9 s
+     - 12 s
      - Snoops between two cores
    * - ``svl2_protocol_cmo_cores``
      - Three cores with every request and the maintenance operations of ``svl2_protocol_cmo``,
        on one line
      - 1,130,057
-     - 58 s
+     - 72 s
      - Victims, pinned ways, and a core's second transaction
+   * - ``svl2_protocol_cmo_io``
+     - Two cores and the io bridge with every request, and the maintenance operations, on one
+       line
+     - 3,505,224
+     - 203 s
+     - As ``svl2_protocol_cmo_cores``
    * - ``svl2_pipe``
      - Two cores, two MSHRs, one wait entry, one line per set
      - 329,072
-     - 44 s
+     - 43 s
      - Victims and pinned ways
    * - ``svl2_pipe_mshr1``
      - As ``svl2_pipe`` with one MSHR
      - 187,420
-     - 18 s
+     - 13 s
      - Victims and pinned ways
    * - ``svl2_pipe_wait2``
      - As ``svl2_pipe`` with two wait entries
      - 322,662
-     - 34 s
+     - 35 s
      - Victims and pinned ways
    * - ``svl2_pipe_victim``
      - One core, three lines with two sharing set 0
@@ -948,31 +954,32 @@ writes nor for victims owed a buffer.
      - 4 s
      - Snoops between two cores
 
-The times were measured with the machine shared by other jobs, at a load of about 15 on eight
+The times were measured with the machine shared by other jobs, at a load of 15 to 19 on eight
 cores. ``svl2_protocol_all`` runs the two-core model with CleanUnique, Evict and silent drops
-together and is not cut down. It took 177 s and 233 s in two runs, so a more heavily loaded
-machine can take it past the five-minute limit, and the run then fails. The three runs that
+together and is not cut down. It took 177 s, 233 s and 244 s in three runs, and
+``svl2_protocol_cmo_io`` took 126 s and 203 s, so a more heavily loaded machine can take either
+past the five-minute limit, and the run then fails. The three runs that
 enable one of the three each are kept as shorter checks.
 
-The maintenance runs are cut in two ways. ``svl2_protocol_cmo`` keeps two lines, so a step
-meets victims, pinned ways and write-backs of the other line, but its one core has no other core
-to snoop. ``svl2_protocol_cmo_cores`` has three cores on one line, so a step meets the snoops,
-WriteBacks, Evicts and CleanUniques of several cores, but no miss evicts a line, and a core never
-has a second transaction open. Its covers that need a victim or a second transaction are met by
-construction. Two cores with two lines and maintenance passed 10 million states without
-finishing within ten minutes and are not run. No run holds maintenance with the io bridge, so a
-step that meets a partial io write is not checked.
+The maintenance runs are cut in two ways. ``svl2_protocol_cmo`` keeps two lines, so a step meets
+victims, pinned ways and write-backs of the other line, but its one core has no other core to
+snoop. ``svl2_protocol_cmo_cores`` and ``svl2_protocol_cmo_io`` have one line, so a step meets the
+snoops, WriteBacks, Evicts and CleanUniques of several cores, and in the second run io reads and
+io writes, but no miss evicts a line, and a core never has a second transaction open. Their
+covers that need a victim or a second transaction are met by construction. Two cores with two
+lines and maintenance passed 10 million states in ten minutes without finishing, and one core with
+two lines, the io bridge and maintenance passed 10 million states in seven minutes, so neither is
+run.
 
 Every protocol run leaves out what one bank with one way and one MSHR cannot show. No two
-transactions hold locks at once, every miss evicts the other line, and the victim is never
-chosen among ways. The pipe runs check two MSHRs and two wait entries with pass timing, but
-their cores send only ReadUnique and WriteBack, and data, write-back buffers and the memory side
-are left to the protocol model. Neither model holds partitions, quotas, tokens, SECDED errors,
-AXI error responses or reset, and the pipe model holds no maintenance steps. A maintenance
-operation's PART_RETRY count, its ERROR on a failed write-back and the one-in-eight step rate are
-not modeled. CREDIT is abstracted in both. A retried
-request is resent once the bank has a free MSHR and a free wait entry, so the credit counts and
-the order of CREDIT messages are not checked here. The two banks are independent, since a line
-belongs to one bank, and only one is modeled.
+transactions hold locks at once, every miss evicts the other line, and the victim is never chosen
+among ways. The pipe runs check two MSHRs and two wait entries with pass timing, but their cores
+send only ReadUnique and WriteBack, and data, write-back buffers and the memory side are left to
+the protocol model. Neither model holds partitions, quotas, tokens, SECDED errors, AXI error
+responses or reset, and the pipe model holds no maintenance steps. A maintenance operation's
+PART_RETRY count, its ERROR on a failed write-back and the one-in-eight step rate are not modeled.
+CREDIT is abstracted in both. A retried request is resent once the bank has a free MSHR and a free
+wait entry, so the credit counts and the order of CREDIT messages are not checked here. The two
+banks are independent, since a line belongs to one bank, and only one is modeled.
 
 No run has found a counterexample at these sizes.

@@ -15,7 +15,7 @@ MODEL_CFLAGS := -O2 -mcx16
 
 # each run is a model with some of its constants changed; the check fails if one is missing
 MODEL_RUNS := svl2_protocol_clean_unique svl2_protocol_evict svl2_protocol_drop svl2_protocol_all \
-  svl2_protocol_io svl2_protocol_cmo svl2_protocol_cmo_cores \
+  svl2_protocol_io svl2_protocol_cmo svl2_protocol_cmo_cores svl2_protocol_cmo_io \
   svl2_pipe svl2_pipe_mshr1 svl2_pipe_wait2 svl2_pipe_victim
 MODEL_BINS := $(addprefix $(MODEL_DIR)/,$(MODEL_RUNS))
 
@@ -33,6 +33,8 @@ MODEL_FROM_svl2_protocol_cmo := svl2_protocol
 MODEL_SET_svl2_protocol_cmo := CoreCount:1 CmoEnable:true
 MODEL_FROM_svl2_protocol_cmo_cores := svl2_protocol
 MODEL_SET_svl2_protocol_cmo_cores := CoreCount:3 LineCount:1 CmoEnable:true
+MODEL_FROM_svl2_protocol_cmo_io := svl2_protocol
+MODEL_SET_svl2_protocol_cmo_io := LineCount:1 IoEnable:true GrantCount:2 CmoEnable:true
 MODEL_FROM_svl2_pipe := svl2_pipe
 MODEL_SET_svl2_pipe :=
 MODEL_FROM_svl2_pipe_mshr1 := svl2_pipe
