@@ -455,8 +455,9 @@ arbiter is held only for want of a wait entry.
 
 ``svl2_tokens`` holds each partition's bucket for the whole block. Its balance is a signed
 fixed-point number with 8 fraction bits, which gains TOKENS/256 each cycle up to BURST. A miss
-is admitted only with a balance of at least one token and takes one at admission. Bank 1's
-check counts a token that bank 0's miss takes in the same cycle. A write-back takes one from its
+is admitted only with a balance of at least one token and takes one at admission. The banks
+take turns at priority, one cycle each, and the check of the other bank counts a token that the
+miss of the bank with priority takes in the same cycle. A write-back takes one from its
 partition without waiting, down to a floor of minus BURST.
 
 Snoop unit

@@ -1459,7 +1459,8 @@ set are never in the pipe together.
    * - Token
      - Within a bank the earlier miss in pipe order takes the last token and a later one is
        answered RETRY. When misses of one partition in both banks want a token in the same cycle
-       and only one is left, bank 0's miss takes it and bank 1's miss is answered RETRY.
+       and only one is left, the bank with priority takes it and the other bank's miss is
+       answered RETRY. The banks take turns at priority, one cycle each.
    * - Retry credit
      - Round-robin over partitions, then round-robin over the requesters of the partition.
    * - Grant entry and response slot

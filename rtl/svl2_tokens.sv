@@ -130,7 +130,7 @@ module svl2_tokens #(
     end
   end
 
-  // bank 0 wins a token over bank 1 in s3; the arbiters take turns at priority
+  // the banks take turns at priority, in s3 and in the credit arbiters
   function automatic logic level_ok(logic [Levels:1] level, int unsigned need);
     logic ok;
     ok = 1'b0;
@@ -147,18 +147,21 @@ module svl2_tokens #(
       for (int unsigned p = 0; p < Parts; p++) begin
         int unsigned s4_need;
         int unsigned s3_need;
+        int unsigned rival_s3_need;
         int unsigned rival_need;
         s4_need = 0;
         s3_need = 0;
+        rival_s3_need = 0;
         rival_need = 0;
         for (int unsigned o = 0; o < Cfg.banks; o++) begin
           s4_need += 32'(s4_take[o][p]);
           s3_need += 32'(s3_take[o][p]);
           if (o != b && prio_q == (o != 0)) begin
+            rival_s3_need += 32'(s3_take[o][p]);
             rival_need += 32'(pending_i[o][p]);
           end
         end
-        token_ok_o[b][p] = level_ok(level_q[p], 1 + s4_need + ((b == 1) ? 32'(s3_take[0][p]) : 0));
+        token_ok_o[b][p] = level_ok(level_q[p], 1 + s4_need + rival_s3_need);
         arb_token_ok_o[b][p] = level_ok(level_q[p], 1 + s4_need + s3_need + rival_need);
       end
     end

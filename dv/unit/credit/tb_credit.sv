@@ -496,9 +496,9 @@ module tb_credit
         for (int o = 0; o < Banks; o++) begin
           need_s3 += s4_take[o][p];
           need_arb += s4_take[o][p] + s3_fill[o][p];
+          if (o != b && prio == (o != 0)) need_s3 += s3_fill[o][p];
           if (o != b && prio == (o != 0) && pend_any(o, p)) need_arb++;
         end
-        if (b == 1) need_s3 += s3_fill[0][p];
         exp_tok[b][p] = tokens_for(p, need_s3);
         exp_arb_tok[b][p] = tokens_for(p, need_arb);
         check(
