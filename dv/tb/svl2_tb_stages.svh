@@ -112,3 +112,119 @@ always @(posedge clk) begin
     park_window_hits++;
   end
 end
+// Cycles in which partition 0's bucket is full, so that its refill is lost, and what then
+// holds back each bank's credit arbiter; diagnostic only, for the fairness tests.
+localparam int CreditCauses = 7;
+bit credit_sample = 0;
+longint credit_full_cycles = 0;
+longint credit_sample_cycles = 0;
+longint credit_cause[Cfg.banks][CreditCauses];
+
+function automatic void clear_credit_causes();
+  credit_full_cycles = 0;
+  credit_sample_cycles = 0;
+  foreach (credit_cause[b, i]) credit_cause[b][i] = 0;
+endfunction
+
+function automatic void print_credit_causes();
+  string names[CreditCauses] = '{"no retry pending", "credit given", "response slot of core 0",
+                                 "MSHR or quota", "wait entry", "offer queue full",
+                                 "another partition"};
+  $display("credit causes: partition 0's bucket full in %0d of %0d cycles", credit_full_cycles,
+           credit_sample_cycles);
+  for (int b = 0; b < Cfg.banks; b++) begin
+    for (int i = 0; i < CreditCauses; i++) begin
+      $display("  bank %0d, %-24s : %0d", b, names[i], credit_cause[b][i]);
+    end
+  end
+endfunction
+
+for (genvar b = 0; b < Cfg.banks; b++) begin : g_credit_cause
+  always @(posedge clk) begin
+    if (rst_n && models_ready && credit_sample) begin
+      if (b == 0) begin
+        credit_sample_cycles++;
+        if (dut.u_tokens.balance_q[0] >= (signed'(32'(dut.u_tokens.part_bw_burst_i[0])) <<< 8)) credit_full_cycles++;
+      end
+      if (dut.u_tokens.balance_q[0] >= (signed'(32'(dut.u_tokens.part_bw_burst_i[0])) <<< 8)) begin
+        if (dut.g_bank[b].u_bank.u_credit.pend_q[0] == '0) credit_cause[b][0]++;
+        else if (dut.g_bank[b].u_bank.u_credit.pick && dut.g_bank[b].u_bank.u_credit.part_grant[0]) credit_cause[b][1]++;
+        else if (!dut.g_bank[b].u_bank.u_credit.rsp_ok_i[0]) credit_cause[b][2]++;
+        else if (!dut.g_bank[b].u_bank.u_credit.arb_admit_i[0] || !dut.g_bank[b].u_bank.u_credit.mshr_room) credit_cause[b][3]++;
+        else if (!dut.g_bank[b].u_bank.u_credit.wait_room) credit_cause[b][4]++;
+        else if (dut.g_bank[b].u_bank.u_credit.offer_full) credit_cause[b][5]++;
+        else credit_cause[b][6]++;
+      end
+    end
+  end
+end
+
+// Cycles in which core 0's read head waits in a bank's arbiter, by what holds it; diagnostic
+// only, for the latency tests.
+localparam int HeadCauses = 8;
+longint head_cause[HeadCauses];
+
+function automatic void clear_head_causes();
+  foreach (head_cause[i]) head_cause[i] = 0;
+endfunction
+
+function automatic void print_head_causes();
+  string names[HeadCauses] = '{"offered, not taken by s1", "no grant entry or response slot",
+                               "set busy", "behind its own offered read", "an aged head first",
+                               "a write taken", "another read taken", "taken"};
+  $display("core 0 read heads, cycles by cause, both banks");
+  for (int i = 0; i < HeadCauses; i++) $display("  %-32s : %0d", names[i], head_cause[i]);
+endfunction
+
+for (genvar b = 0; b < Cfg.banks; b++) begin : g_head_cause
+  always @(posedge clk) begin
+    if (rst_n && models_ready && l1[0].sample_hits &&
+        dut.u_port.gen_arb[b].u_arb.head_valid[Cfg.cores]) begin
+      if (dut.u_port.gen_arb[b].u_arb.in_reg[Cfg.cores]) begin
+        if (dut.u_port.gen_arb[b].u_arb.taken[Cfg.cores]) head_cause[7]++;
+        else head_cause[0]++;
+      end else if (!dut.u_port.gen_arb[b].u_arb.op_ok[Cfg.cores]) head_cause[1]++;
+      else if (!dut.u_port.gen_arb[b].u_arb.elig[Cfg.cores]) head_cause[2]++;
+      else if (dut.u_port.gen_arb[b].u_arb.load && dut.u_port.gen_arb[b].u_arb.winner[Cfg.cores]) head_cause[7]++;
+      else if (!dut.u_port.gen_arb[b].u_arb.load) head_cause[3]++;
+      else if (dut.u_port.gen_arb[b].u_arb.age_pick) head_cause[4]++;
+      else if (dut.u_port.gen_arb[b].u_arb.winner[Cfg.cores-1:0] != '0) head_cause[5]++;
+      else head_cause[6]++;
+    end
+  end
+end
+
+// Cycles of each bank's S1 by what entered it while core 0's timed requests are outstanding;
+// diagnostic only, for the latency tests.
+localparam int S1Uses = 7;
+longint s1_use[Cfg.banks][S1Uses];
+
+function automatic void clear_s1_uses();
+  foreach (s1_use[b, i]) s1_use[b][i] = 0;
+endfunction
+
+function automatic void print_s1_uses();
+  string names[S1Uses] = '{"cycles", "MSHR pass", "credit pass", "core 0 request",
+                           "other core request", "empty", "core 0 offered and not taken"};
+  $display("s1 use while core 0 has requests outstanding");
+  for (int b = 0; b < Cfg.banks; b++) begin
+    for (int i = 0; i < S1Uses; i++) $display("  bank %0d, %-28s : %0d", b, names[i], s1_use[b][i]);
+  end
+endfunction
+
+for (genvar b = 0; b < Cfg.banks; b++) begin : g_s1_use
+  always @(posedge clk) begin
+    if (rst_n && models_ready && l1[0].sample_hits && l1[0].ops_outstanding > 0) begin
+      s1_use[b][0]++;
+      if (dut.g_bank[b].u_bank.u_tagpipe.take_mshr) s1_use[b][1]++;
+      if (dut.g_bank[b].u_bank.u_tagpipe.take_credit) s1_use[b][2]++;
+      if (dut.g_bank[b].u_bank.u_tagpipe.take_port) begin
+        if (dut.g_bank[b].u_bank.u_tagpipe.port_op_i.req.src == requester_t'(0)) s1_use[b][3]++;
+        else s1_use[b][4]++;
+      end
+      if (!dut.g_bank[b].u_bank.u_tagpipe.s1_valid) s1_use[b][5]++;
+      if (dut.g_bank[b].u_bank.u_tagpipe.port_op_valid_i && !dut.g_bank[b].u_bank.u_tagpipe.take_port &&
+          dut.g_bank[b].u_bank.u_tagpipe.port_op_i.req.src == requester_t'(0)) s1_use[b][6]++;
+    end
+  end
+end

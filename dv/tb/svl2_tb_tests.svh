@@ -1418,8 +1418,12 @@ task automatic run_partition0(line_addr_t working_set[$], int passes, bit stream
     end
   end
   clear_stages();
+  clear_head_causes();
+  clear_s1_uses();
   run_core0_ops((passes - 1) * working_set.size(), arg_int("hit_txns", 1));
   print_stages(streams ? "loaded" : "solo");
+  print_head_causes();
+  print_s1_uses();
   expect_true(l1[0].stream_left == 0 && l1[0].ops_outstanding == 0,
               "isolation: core 0 did not finish its sequence");
   l1[0].sample_hits = 0;
@@ -1531,7 +1535,11 @@ task automatic test_fairness();
     retries_before[p] = model.retry_count[p];
     apb_read(RegPartBwStall + 12'(4 * p), stall_before[p]);
   end
+  clear_credit_causes();
+  credit_sample = 1;
   wait_cycles(window);
+  credit_sample = 0;
+  print_credit_causes();
   for (int p = 0; p < 4; p++) begin
     lines[p] = model.miss_count[p] - first[p];
     total += lines[p];
