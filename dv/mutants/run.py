@@ -5,6 +5,11 @@ A mutant is killed when its test fails, a testbench watchdog included. A mutant
 whose text is gone, whose copy does not build, or whose test runs past the
 wall-clock limit, is not killed and fails the run. Every mutant uses the same copy path, so ccache reuses the objects of the
 modules it does not touch.
+
+A survivor with proof scripts in equiv/ (equiv/M31_small.sby and the like) is
+proved equivalent only when every one of its scripts passes in this run. A
+script that fails, errors, runs past its limit or finds no tool leaves the
+row a failing survivor.
 """
 
 import argparse
@@ -13,11 +18,13 @@ import queue
 import threading
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
+EQUIV = pathlib.Path(__file__).resolve().parent / "equiv"
 
 
 def read_table(path):
@@ -93,7 +100,7 @@ def builds(row, work, log):
            "-f", rtl_list, "--top-module", "svl2_top", "-Mdir", "build/mutant_lint"]
     result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                             env=tool_env(work))
-    return result.returncode == 0
+    return proc.returncode == 0
 
 
 def run_test(test, work, log, timeout, jobs):
@@ -109,7 +116,56 @@ def run_test(test, work, log, timeout, jobs):
                                 timeout=timeout, env=tool_env(work))
     except subprocess.TimeoutExpired:
         return "timeout"
-    return "killed" if result.returncode != 0 else "survived"
+    return "killed" if proc.returncode != 0 else "survived"
+
+
+def proof_scripts(ident):
+    return sorted(path for path in EQUIV.glob(f"{ident}_*")
+                  if path.suffix in (".eqy", ".sby"))
+
+
+def prove(ident, work, log, timeout):
+    # each script reads the shipped tree as gold/ and the copy with the row applied as gate/
+    scripts = proof_scripts(ident)
+    for script in scripts:
+        tool = "eqy" if script.suffix == ".eqy" else "sby"
+        run_dir = work / "build" / "equiv" / script.stem
+        if run_dir.exists():
+            shutil.rmtree(run_dir)
+        run_dir.mkdir(parents=True)
+        (run_dir / "gold").symlink_to(REPO)
+        (run_dir / "gate").symlink_to(work)
+        if not shutil.which(tool):
+            log.write(f"{script.name}: {tool} not found\n")
+            return "not proved"
+        if tool == "eqy":
+            cmd = [tool, "-j", "1", "-d", "proof", "-f", str(script)]
+        else:
+            cmd = [tool, "-d", "proof", "-f", str(script)]
+        log.write(f"{script.name}: {' '.join(cmd)}\n")
+        log.flush()
+        start = time.time()
+        # the solvers run below the tool, so a time-out stops its whole process group
+        proc = subprocess.Popen(cmd, cwd=run_dir, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            log.write(f"{script.name}: time-out after {timeout} s\n")
+            return "not proved"
+        # sby writes its verdict into status, eqy leaves an empty file named after it
+        status_file = run_dir / "proof" / "status"
+        if tool == "sby":
+            verdict = status_file.read_text().split()[0] if status_file.exists() else "none"
+        else:
+            verdict = "PASS" if (run_dir / "proof" / "PASS").exists() else "none"
+        log.write(f"{script.name}: return code {proc.returncode}, {verdict}, "
+                  f"{time.time() - start:.0f} s\n")
+        if proc.returncode != 0 or verdict != "PASS":
+            return "not proved"
+    return "equivalent" if scripts else "survived"
 
 
 def main():
@@ -120,8 +176,11 @@ def main():
                         help="units whose rows run; one file stem prefix a line")
     parser.add_argument("--work", default="build/mutant_work")
     parser.add_argument("--timeout", type=int, default=2400)
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock limit of each equivalence script")
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--test-jobs", type=int, default=2, help="compile jobs of each row's test")
+    parser.add_argument("--test-jobs", type=int, default=1,
+                        help="compile jobs of each row's test")
     parser.add_argument("--ids", nargs="*")
     args = parser.parse_args()
 
@@ -163,6 +222,8 @@ def main():
                     outcome = "no build"
                 else:
                     outcome = run_test(row["test"], work, log, args.timeout, args.test_jobs)
+                if outcome == "survived":
+                    outcome = prove(row["id"], work, log, args.proof_timeout)
             if outcome == "survived" and row["id"] in waivers:
                 outcome = "waived"
             with lock:
@@ -176,13 +237,16 @@ def main():
     for thread in threads:
         thread.join()
 
-    counts = {"killed": 0, "survived": 0, "waived": 0, "no build": 0, "timeout": 0, "gone": 0}
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "not proved": 0,
+              "no build": 0, "timeout": 0, "gone": 0}
     for outcome in outcomes.values():
         counts[outcome] += 1
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
     # a row whose text is gone or whose copy does not build has not been checked, so it fails
-    failed = counts["survived"] + counts["timeout"] + counts["no build"] + counts["gone"]
-    print(f"mutants: {counts['killed'] + counts['waived']} passed, {failed} failed")
+    failed = (counts["survived"] + counts["not proved"] + counts["timeout"] + counts["no build"] +
+              counts["gone"])
+    passed = counts["killed"] + counts["equivalent"] + counts["waived"]
+    print(f"mutants: {passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 

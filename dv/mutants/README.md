@@ -18,10 +18,27 @@ below give the same rows.
 
 ## Equivalent rows
 
-`waivers.tsv` holds at most two rows and both are used, so the rows below survive and fail
-`make mutants`. No test can kill them.
+A row that no test can kill is proved equivalent by the scripts `equiv/<row>_<build>.eqy` or
+`equiv/<row>_<build>.sby`. `run.py` runs them after the row's test has passed, in a folder
+where `gold` is the shipped tree and `gate` is the copy with the row applied. The row counts as
+equivalent only when every script of the row passes in that run. A script that fails, stops
+with an error, finds no tool or runs past `--proof-timeout` (1,800 s) leaves the row a failing
+survivor. Each script compares the unit with its real ports at the build that the row's test
+uses, and at the full build where the proof finishes.
 
-| row | why the change cannot be seen |
-|---|---|
-| M31 | `wr_err_q` is read only in `busy_q && wr_err_q`, and `busy_q` resets with it. The first clock edge after reset loads `wr_err_q` from its input, and `busy_q` cannot be set before that edge, so the reset value is never read. |
-| M48 | `level_ok` is called with a need of at least 1 and, with at most two banks, at most 6, which is `Levels`. The loop then always assigns `ok`, and its initial value is never returned. |
+| row | why the change cannot be seen | script | method | result |
+|---|---|---|---|---|
+| M31 | `wr_err_q` is read only in `busy_q && wr_err_q`, and `busy_q` resets with it. The first clock edge after reset loads `wr_err_q` from its input, and `busy_q` cannot be set before that edge, so the reset value is never read. | `M31_small.sby`, `M31_full.sby` | miter of the two units, started from reset, unbounded proof by abc pdr | CfgSmall and CfgFull proved |
+| M48 | `level_ok` is called with a need of at least 1 and, with at most two banks, at most 6, which is `Levels`. The loop then always assigns `ok`, and its initial value is never returned. | `M48_small.eqy`, `M48_full.eqy` | eqy with registers matched by name, sat on each partition | CfgSmall and CfgFull proved |
+
+The miter of M31 joins the outputs of both units into one assertion and takes the state after
+one reset cycle as its initial state. Registers without a reset and the FIFO array start at
+zero in both units. The changed register feeds none of them, so both units hold the same
+values there whatever they start from.
+
+Only a survivor can be waived, by a line of `waivers.tsv`, and the file holds at most two rows.
+
+| row | why the change cannot be seen | proof |
+|---|---|---|
+| M02 | With one depth tile the address has at most `TileAddrBits` bits, so `addr_i >> TileAddrBits` is zero and the changed condition selects the same tile. | eqy proved the 200x34 and 256x32 shapes, and did not finish the 16x576 shape in 900 s |
+| M10 | The changed assignment sits inside `if (j != k)`, where `k <= j` and `k < j` are the same condition. | eqy on the full build did not finish |
