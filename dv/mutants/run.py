@@ -100,7 +100,7 @@ def builds(row, work, log):
            "-f", rtl_list, "--top-module", "svl2_top", "-Mdir", "build/mutant_lint"]
     result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                             env=tool_env(work))
-    return proc.returncode == 0
+    return result.returncode == 0
 
 
 def run_test(test, work, log, timeout, jobs):
@@ -116,7 +116,7 @@ def run_test(test, work, log, timeout, jobs):
                                 timeout=timeout, env=tool_env(work))
     except subprocess.TimeoutExpired:
         return "timeout"
-    return "killed" if proc.returncode != 0 else "survived"
+    return "killed" if result.returncode != 0 else "survived"
 
 
 def proof_scripts(ident):
@@ -241,10 +241,14 @@ def main():
               "no build": 0, "timeout": 0, "gone": 0}
     for outcome in outcomes.values():
         counts[outcome] += 1
+    # a row that a crashed worker never reported has not been checked
+    missing = [row["id"] for row in selected if row["id"] not in outcomes]
+    if missing:
+        print(f"no outcome: {' '.join(missing)}")
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
     # a row whose text is gone or whose copy does not build has not been checked, so it fails
     failed = (counts["survived"] + counts["not proved"] + counts["timeout"] + counts["no build"] +
-              counts["gone"])
+              counts["gone"] + len(missing))
     passed = counts["killed"] + counts["equivalent"] + counts["waived"]
     print(f"mutants: {passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)

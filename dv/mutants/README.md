@@ -31,8 +31,8 @@ uses, and at the full build where the proof finishes.
 | M31 | `wr_err_q` is read only in `busy_q && wr_err_q`, and `busy_q` resets with it. The first clock edge after reset loads `wr_err_q` from its input, and `busy_q` cannot be set before that edge, so the reset value is never read. | `M31_small.sby`, `M31_full.sby` | miter of the two units, started from reset, unbounded proof by abc pdr | CfgSmall and CfgFull proved |
 | M48 | `level_ok` is called with a need of at least 1 and, with at most two banks, at most 6, which is `Levels`. The loop then always assigns `ok`, and its initial value is never returned. | `M48_small.eqy`, `M48_full.eqy` | eqy with registers matched by name, sat on each partition | CfgSmall and CfgFull proved |
 
-The miter of M31 joins the outputs of both units into one assertion and takes the state after
-one reset cycle as its initial state. Registers without a reset and the FIFO array start at
+The miter of M31 joins the outputs of both units into one assertion, merges the cells that are
+identical in both, and takes the state after one reset cycle as its initial state. Registers without a reset and the FIFO array start at
 zero in both units. The changed register feeds none of them, so both units hold the same
 values there whatever they start from.
 
@@ -41,4 +41,4 @@ Only a survivor can be waived, by a line of `waivers.tsv`, and the file holds at
 | row | why the change cannot be seen | proof |
 |---|---|---|
 | M02 | With one depth tile the address has at most `TileAddrBits` bits, so `addr_i >> TileAddrBits` is zero and the changed condition selects the same tile. | eqy proved the 200x34 and 256x32 shapes, and did not finish the 16x576 shape in 900 s |
-| M10 | The changed assignment sits inside `if (j != k)`, where `k <= j` and `k < j` are the same condition. | eqy on the full build did not finish |
+| M10 | The changed assignment sits inside `if (j != k)`, where `k <= j` and `k < j` are the same condition. | eqy on the full build did not finish. On CfgSmall, eqy with the RAM array mapped to flops made 3,770 partitions and proved about one a second, eqy with the RAM wrapper as a black box failed in its partition step, and the miter proof by abc pdr was stopped at frame 4 after four and a half minutes |
