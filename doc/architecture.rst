@@ -63,7 +63,10 @@ Units
      - Victim choice by tree PLRU within the way mask and the pins, occupancy counts
    * - ``svl2_mshr``
      - per bank
-     - MSHRs, line locks and pins, wait pool (``svl2_wait_pool``)
+     - MSHRs with their fill and install sequencing, line locks and pins. Its parts are the
+       wait pool (``svl2_wait_pool``), the choice of the next internal pass
+       (``svl2_mshr_pick``), the victim records with the write-back buffer requests
+       (``svl2_mshr_victim``) and the free entries with the age order (``svl2_mshr_free``)
    * - ``svl2_quota``
      - per bank
      - MSHR use per partition and the registered PART_MSHR admission flags

@@ -50,6 +50,9 @@ setundef -anyseq
 ../rtl/svl2_tagpipe_slots.sv
 ../rtl/svl2_tagpipe.sv
 ../rtl/svl2_wait_pool.sv
+../rtl/svl2_mshr_pick.sv
+../rtl/svl2_mshr_victim.sv
+../rtl/svl2_mshr_free.sv
 ../rtl/svl2_mshr.sv
 ../rtl/svl2_snoop.sv
 ../rtl/svl2_data.sv
@@ -74,6 +77,9 @@ svl2_tagpipe_cmd.sv
 svl2_tagpipe_slots.sv
 svl2_tagpipe.sv
 svl2_wait_pool.sv
+svl2_mshr_pick.sv
+svl2_mshr_victim.sv
+svl2_mshr_free.sv
 svl2_mshr.sv
 svl2_snoop.sv
 svl2_data.sv

@@ -6,12 +6,15 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr_pick.sv svl2_mshr_victim.sv svl2_mshr_free.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
 prep -top svl2_fv_mshr
 
 [files]
 ../rtl/svl2_pkg.sv
 ../rtl/svl2_rr_arb.sv
 ../rtl/svl2_wait_pool.sv
+../rtl/svl2_mshr_pick.sv
+../rtl/svl2_mshr_victim.sv
+../rtl/svl2_mshr_free.sv
 ../rtl/svl2_mshr.sv
 svl2_fv_mshr.sv

@@ -12,6 +12,9 @@ rtl/svl2_io_write.sv
 rtl/svl2_mem.sv
 rtl/svl2_mem_rd.sv
 rtl/svl2_mem_wbuf.sv
+rtl/svl2_mshr_pick.sv
+rtl/svl2_mshr_victim.sv
+rtl/svl2_mshr_free.sv
 rtl/svl2_mshr.sv
 rtl/svl2_port.sv
 rtl/svl2_port_bank_arb.sv

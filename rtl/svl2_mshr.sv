@@ -105,9 +105,7 @@ module svl2_mshr #(
   localparam int unsigned WayBits = idx_bits(Cfg.ways);
   localparam int unsigned BankBits = bank_bits(Cfg.banks);
   localparam int unsigned WaitBits = idx_bits(Cfg.wait_entries);
-  localparam int unsigned PipeSets = 3;
   localparam int unsigned KindLine = 0;
-  localparam int unsigned KindVictim = 1;
   localparam int unsigned KindPinned = 2;
 
   typedef enum logic [2:0] {
@@ -121,23 +119,12 @@ module svl2_mshr #(
     PhReplayPass
   } phase_e;
 
-  // pass chosen for an entry
-  typedef enum logic [2:0] {
-    SelVread,
-    SelComplete,
-    SelGrant,
-    SelLine,
-    SelVictim,
-    SelPinned
-  } sel_e;
-
   function automatic logic [SetBits-1:0] set_of(line_addr_t line);
     return SetBits'(line >> BankBits);
   endfunction
 
   // entry state
   phase_e [Cfg.mshrs-1:0] phase_q;
-  logic [Cfg.mshrs-1:0] idle_prev_q;
   svl2_bank_req_t [Cfg.mshrs-1:0] req_q;
   logic [Cfg.mshrs-1:0][WayBits-1:0] way_q;
   svl2_line_t [Cfg.mshrs-1:0] line_q;
@@ -157,34 +144,28 @@ module svl2_mshr #(
   logic [Cfg.mshrs-1:0] io_base_done_q;
   logic [Cfg.mshrs-1:0] io_snp_data_q;
 
-  // victim record
+  // maintenance entries hold their line through the victim lock alone
+  logic [Cfg.mshrs-1:0] cmo_q;
+
+  // victim records, registered in the victim unit
   logic [Cfg.mshrs-1:0] vic_lock_q;
   line_addr_t [Cfg.mshrs-1:0] vic_line_q;
+  // victim snoops due, read only by the coverage points
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Cfg.mshrs-1:0] vic_snoop_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Cfg.mshrs-1:0] wbuf_need_q;
   logic [Cfg.mshrs-1:0] wbuf_held_q;
   logic [Cfg.mshrs-1:0][WbufBits-1:0] wbuf_q;
   logic [Cfg.mshrs-1:0] l2_dirty_q;
   logic [Cfg.mshrs-1:0] vread_issued_q;
-  logic [Cfg.mshrs-1:0] vread_landed_q;
-  logic [Cfg.mshrs-1:0] vic_snoop_q;
-  logic [Cfg.mshrs-1:0] l1_dirty_q;
-
-  // maintenance entries hold their line through the victim lock alone
-  logic [Cfg.mshrs-1:0] cmo_q;
-  part_id_t [Cfg.mshrs-1:0] cmo_part_q;
-
-  // write-back buffer completions not yet sent
   logic [Cfg.mshrs-1:0] done_pend_q;
-  logic [Cfg.mshrs-1:0][WbufBits-1:0] done_idx_q;
-  logic [Cfg.mshrs-1:0] done_dirty_q;
 
-  // age order, older_q[m][k] set when k was allocated before m
-  logic [Cfg.mshrs-1:0][Cfg.mshrs-1:0] older_q;
-
-  // admission outputs
+  // free entries and age order, registered in the free unit
   logic [Cfg.mshrs-1:0] free_q;
   logic [MshrCountBits-1:0] free_count_q;
   logic [MshrBits-1:0] alloc_idx_q;
+  logic [Cfg.mshrs-1:0][Cfg.mshrs-1:0] older_q;
 
   // wait pool
   logic wait_enq;
@@ -235,21 +216,155 @@ module svl2_mshr #(
     end
   end
 
-  // requester may be granted now
-  function automatic logic core_ok(requester_t src, logic [Cfg.cores-1:0] grant_ok,
-                                   logic [Cfg.cores-1:0] rsp_ok);
-    logic ok;
-    ok = 1'b1;
-    for (int unsigned c = 0; c < Cfg.cores; c++) begin
-      if (src == requester_t'(c)) begin
-        ok = grant_ok[c] && rsp_ok[c];
-      end
+  // phases seen by the pass and free units
+  logic [Cfg.mshrs-1:0] idle;
+  logic [Cfg.mshrs-1:0] complete;
+  logic [Cfg.mshrs-1:0] grant;
+  logic [Cfg.mshrs-1:0] hold;
+  logic [Cfg.mshrs-1:0] replay;
+  logic [Cfg.mshrs-1:0] waiters;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      idle[m] = phase_q[m] == PhIdle;
+      complete[m] = phase_q[m] == PhComplete;
+      grant[m] = phase_q[m] == PhGrant;
+      hold[m] = phase_q[m] == PhHold;
+      replay[m] = phase_q[m] == PhReplay;
+      waiters[m] = list_valid[m] != '0;
     end
-    if ((Cfg.io_enable != 0) && src == requester_t'(RequesterIo)) begin
-      ok = io_rsp_ok_i;
+  end
+
+  // passes to the tag pipe
+  logic [Cfg.mshrs-1:0] pass_taken;
+  logic [Cfg.mshrs-1:0] line_taken;
+  logic [Cfg.mshrs-1:0] vread_taken;
+
+  svl2_mshr_pick #(
+      .Cfg      (Cfg),
+      .mshr_op_t(mshr_op_t)
+  ) u_pick (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .idle_i           (idle),
+      .complete_i       (complete),
+      .grant_i          (grant),
+      .hold_i           (hold),
+      .replay_i         (replay),
+      .req_i            (req_q),
+      .way_i            (way_q),
+      .line_i           (line_q),
+      .fill_err_i       (fill_err_q),
+      .keep_i           (keep_q),
+      .snp_dirty_i      (snp_dirty_q),
+      .need_fill_i      (need_fill_q),
+      .io_install_i     (io_install_q),
+      .cmo_i            (cmo_q),
+      .vic_lock_i       (vic_lock_q),
+      .vic_line_i       (vic_line_q),
+      .l2_dirty_i       (l2_dirty_q),
+      .wbuf_held_i      (wbuf_held_q),
+      .vread_issued_i   (vread_issued_q),
+      .wbuf_i           (wbuf_q),
+      .wait_req_i       (wait_req),
+      .list_valid_i     (list_valid),
+      .list_head_i      (list_head),
+      .grant_ok_i       (grant_ok_i),
+      .rsp_ok_i         (rsp_ok_i),
+      .io_rsp_ok_i      (io_rsp_ok_i),
+      .pipe_set_valid_i (pipe_set_valid_i),
+      .pipe_set_i       (pipe_set_i),
+      .op_valid_o       (op_valid_o),
+      .op_o             (op_o),
+      .op_ready_i       (op_ready_i),
+      .pass_taken_o     (pass_taken),
+      .line_taken_o     (line_taken),
+      .vread_taken_o    (vread_taken),
+      .wait_deq_o       (wait_deq),
+      .wait_deq_holder_o(wait_deq_holder),
+      .wait_deq_kind_o  (wait_deq_kind)
+  );
+
+  // victim records and write-back buffers; the entries of the buffer request and completion
+  // are read only by the unit proof
+  part_id_t [Cfg.mshrs-1:0] req_part;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MshrBits-1:0] wb_idx;
+  logic [MshrBits-1:0] done_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      req_part[m] = req_q[m].part;
     end
-    return ok;
-  endfunction
+  end
+
+  svl2_mshr_victim #(
+      .Cfg       (Cfg),
+      .mshr_cmd_t(mshr_cmd_t)
+  ) u_victim (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .start_i               (cmd_start),
+      .cmd_i                 (cmd_i),
+      .cmo_i                 (cmo_q),
+      .hold_i                (hold),
+      .part_i                (req_part),
+      .older_i               (older_q),
+      .vread_taken_i         (vread_taken),
+      .req_done_valid_i      (req_done_valid_i),
+      .req_done_mshr_i       (req_done_mshr_i),
+      .req_done_dirty_i      (req_done_dirty_i),
+      .victim_done_valid_i   (victim_done_valid_i),
+      .victim_done_mshr_i    (victim_done_mshr_i),
+      .victim_done_l1_dirty_i(victim_done_l1_dirty_i),
+      .lock_o                (vic_lock_q),
+      .line_o                (vic_line_q),
+      .snoop_o               (vic_snoop_q),
+      .wbuf_need_o           (wbuf_need_q),
+      .wbuf_held_o           (wbuf_held_q),
+      .wbuf_o                (wbuf_q),
+      .l2_dirty_o            (l2_dirty_q),
+      .vread_issued_o        (vread_issued_q),
+      .done_pend_o           (done_pend_q),
+      .go_o                  (victim_go_o),
+      .wbuf_req_valid_o      (wbuf_req_valid_o),
+      .wbuf_req_line_o       (wbuf_req_line_o),
+      .wbuf_req_part_o       (wbuf_req_part_o),
+      .wbuf_req_cmo_o        (wbuf_req_cmo_o),
+      .wbuf_gnt_valid_i      (wbuf_gnt_valid_i),
+      .wbuf_gnt_idx_i        (wbuf_gnt_idx_i),
+      .wbuf_l2_valid_i       (wbuf_l2_valid_i),
+      .wbuf_l2_idx_i         (wbuf_l2_idx_i),
+      .wbuf_done_valid_o     (wbuf_done_valid_o),
+      .wbuf_done_idx_o       (wbuf_done_idx_o),
+      .wbuf_done_dirty_o     (wbuf_done_dirty_o),
+      .wbuf_req_mshr_o       (wb_idx),
+      .wbuf_done_mshr_o      (done_idx)
+  );
+
+  assign victim_wbuf_o = wbuf_q;
+
+  // free entries and age order
+  svl2_mshr_free #(
+      .Cfg(Cfg)
+  ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .idle_i      (idle),
+      .start_i     (cmd_start),
+      .wait_here_i (cmd_wait_here),
+      .waiters_i   (waiters),
+      .done_pend_i (done_pend_q),
+      .free_o      (free_q),
+      .free_count_o(free_count_q),
+      .alloc_idx_o (alloc_idx_q),
+      .older_o     (older_q)
+  );
+
+  assign free_mshr_count_o = free_count_q;
+  assign alloc_idx_o = alloc_idx_q;
+  assign entry_free_o = free_q;
 
   // Bytes written by an io write win over every older copy, and a word keeps the older
   // copy's poison unless all its bytes were written.
@@ -264,173 +379,6 @@ module svl2_mshr #(
     end
     return merged;
   endfunction
-
-  function automatic logic set_busy(logic [SetBits-1:0] set, logic [PipeSets-1:0] valid,
-                                    logic [PipeSets-1:0][15:0] sets);
-    logic busy;
-    busy = 1'b0;
-    for (int unsigned s = 0; s < PipeSets; s++) begin
-      busy |= valid[s] && (SetBits'(sets[s]) == set);
-    end
-    return busy;
-  endfunction
-
-  // wait entries ready to enter the pipe
-  logic [Cfg.wait_entries-1:0] wait_go;
-
-  always_comb begin
-    for (int unsigned w = 0; w < Cfg.wait_entries; w++) begin
-      wait_go[w] = core_ok(wait_req[w].src, grant_ok_i, rsp_ok_i) &&
-          !set_busy(set_of(wait_req[w].line), pipe_set_valid_i, pipe_set_i);
-    end
-  end
-
-  // victim lock release
-  logic [Cfg.mshrs-1:0] vic_release;
-
-  always_comb begin
-    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      vic_release[m] = vic_lock_q[m] && (!wbuf_need_q[m] || wbuf_held_q[m])
-                       && (!l2_dirty_q[m] || vread_landed_q[m]) && !vic_snoop_q[m]
-                       && !done_pend_q[m] && (!cmo_q[m] || phase_q[m] == PhHold);
-    end
-  end
-
-  assign victim_go_o   = vic_lock_q & (~wbuf_need_q | wbuf_held_q);
-  assign victim_wbuf_o = wbuf_q;
-
-  // candidate passes per entry
-  logic [Cfg.mshrs-1:0] cand;
-  sel_e [Cfg.mshrs-1:0] cand_sel;
-
-  always_comb begin
-    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      logic own_free;
-      logic ok;
-      logic line_go;
-      logic victim_go;
-      logic pinned_go;
-      own_free = !set_busy(set_of(req_q[m].line), pipe_set_valid_i, pipe_set_i);
-      ok = core_ok(req_q[m].src, grant_ok_i, rsp_ok_i);
-      line_go = list_valid[m][KindLine] && wait_go[list_head[m][KindLine]]
-                && (phase_q[m] == PhReplay || phase_q[m] == PhIdle);
-      victim_go = list_valid[m][KindVictim] && wait_go[list_head[m][KindVictim]] && !vic_lock_q[m];
-      pinned_go = list_valid[m][KindPinned] && wait_go[list_head[m][KindPinned]]
-                  && phase_q[m] == PhIdle;
-      cand[m] = 1'b1;
-      cand_sel[m] = SelVread;
-      if (own_free && vic_lock_q[m] && l2_dirty_q[m] && wbuf_held_q[m] && !vread_issued_q[m]
-          && (!cmo_q[m] || phase_q[m] == PhHold)) begin
-        cand_sel[m] = SelVread;
-      end else if (own_free && phase_q[m] == PhComplete) begin
-        cand_sel[m] = SelComplete;
-      end else if (own_free && phase_q[m] == PhGrant && ok) begin
-        cand_sel[m] = SelGrant;
-      end else if (line_go) begin
-        cand_sel[m] = SelLine;
-      end else if (victim_go) begin
-        cand_sel[m] = SelVictim;
-      end else if (pinned_go) begin
-        cand_sel[m] = SelPinned;
-      end else begin
-        cand[m] = 1'b0;
-      end
-    end
-  end
-
-  // op arbiter
-  logic [Cfg.mshrs-1:0] op_grant;
-  logic op_any;
-  logic [MshrBits-1:0] op_idx;
-  sel_e op_sel;
-  logic op_accept;
-
-  svl2_rr_arb #(
-      .Width(Cfg.mshrs)
-  ) u_op_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (cand),
-      .advance_i(op_accept),
-      .grant_o  (op_grant),
-      .valid_o  (op_any)
-  );
-
-  always_comb begin
-    op_idx = '0;
-    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      if (op_grant[m]) begin
-        op_idx = MshrBits'(m);
-      end
-    end
-  end
-
-  assign op_sel = cand_sel[op_idx];
-  assign op_valid_o = op_any;
-  assign op_accept = op_any && op_ready_i;
-
-  always_comb begin
-    logic [WaitBits-1:0] head;
-    op_o = '0;
-    op_o.mshr = MaxMshrIdBits'(op_idx);
-    op_o.req = req_q[op_idx];
-    op_o.fill_err = fill_err_q[op_idx];
-    op_o.snp_keep = MaxCores'(keep_q[op_idx]);
-    op_o.snp_dirty = snp_dirty_q[op_idx];
-    op_o.line_data = line_q[op_idx];
-    op_o.way = 16'(way_q[op_idx]);
-    op_o.wbuf = MaxWbufIdBits'(wbuf_q[op_idx]);
-    op_o.victim_line = vic_line_q[op_idx];
-    head = '0;
-    case (op_sel)
-      SelVread: begin
-        op_o.kind = OP_VREAD;
-      end
-      SelComplete: begin
-        op_o.kind = (need_fill_q[op_idx] || io_install_q[op_idx]) ? OP_FILL : OP_SNPDONE;
-        op_o.rsv  = core_ok(req_q[op_idx].src, grant_ok_i, rsp_ok_i);
-      end
-      SelGrant: begin
-        op_o.kind = OP_GRANT;
-        op_o.rsv  = 1'b1;
-      end
-      default: begin
-        case (op_sel)
-          SelLine:   head = list_head[op_idx][KindLine];
-          SelVictim: head = list_head[op_idx][KindVictim];
-          default:   head = list_head[op_idx][KindPinned];
-        endcase
-        op_o.kind = OP_REQ;
-        op_o.rsv = 1'b1;
-        op_o.req = wait_req[head];
-        op_o.replay = (op_sel == SelLine) && (phase_q[op_idx] == PhReplay);
-      end
-    endcase
-  end
-
-  // pop the replayed waiter when its pass is taken
-  always_comb begin
-    wait_deq = 1'b0;
-    wait_deq_holder = op_idx;
-    wait_deq_kind = WAIT_LINE;
-    if (op_accept) begin
-      case (op_sel)
-        SelLine: begin
-          wait_deq = 1'b1;
-          wait_deq_kind = WAIT_LINE;
-        end
-        SelVictim: begin
-          wait_deq = 1'b1;
-          wait_deq_kind = WAIT_VICTIM;
-        end
-        SelPinned: begin
-          wait_deq = 1'b1;
-          wait_deq_kind = WAIT_PINNED;
-        end
-        default: wait_deq = 1'b0;
-      endcase
-    end
-  end
 
   // memory reads, oldest eligible first
   logic [Cfg.mshrs-1:0] rd_elig;
@@ -458,66 +406,10 @@ module svl2_mshr #(
   assign rd_req_valid_o = |rd_elig;
   assign rd_req_line_o  = req_q[rd_req_mshr_o].line;
 
-  // write-back buffer requests, oldest first, held until granted
-  logic [Cfg.mshrs-1:0] wb_want;
-  logic [Cfg.mshrs-1:0] wb_pick;
-  logic wb_owner_valid_q;
-  logic [MshrBits-1:0] wb_owner_q;
-  logic [MshrBits-1:0] wb_pick_idx;
-  logic [MshrBits-1:0] wb_idx;
-
-  always_comb begin
-    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      wb_want[m] = vic_lock_q[m] && wbuf_need_q[m] && !wbuf_held_q[m];
-    end
-    wb_pick_idx = '0;
-    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      wb_pick[m] = wb_want[m] && ((wb_want & older_q[m]) == '0);
-      if (wb_pick[m]) begin
-        wb_pick_idx = MshrBits'(m);
-      end
-    end
-  end
-
-  assign wb_idx = wb_owner_valid_q ? wb_owner_q : wb_pick_idx;
-  assign wbuf_req_valid_o = wb_owner_valid_q || (wb_want != '0);
-  assign wbuf_req_line_o = vic_line_q[wb_idx];
-  // the write-back is charged to the miss that evicts the victim, or for maintenance to the
-  // line's own partition
-  assign wbuf_req_part_o = cmo_q[wb_idx] ? cmo_part_q[wb_idx] : req_q[wb_idx].part;
-  assign wbuf_req_cmo_o = cmo_q[wb_idx];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_owner_valid_q <= 1'b0;
-      wb_owner_q <= '0;
-    end else if (wbuf_req_valid_o) begin
-      wb_owner_valid_q <= !wbuf_gnt_valid_i;
-      wb_owner_q <= wb_idx;
-    end
-  end
-
-  // write-back buffer completions, one per cycle
-  logic [MshrBits-1:0] done_idx;
-
-  always_comb begin
-    done_idx = '0;
-    for (int m = int'(Cfg.mshrs) - 1; m >= 0; m--) begin
-      if (done_pend_q[m]) begin
-        done_idx = MshrBits'(m);
-      end
-    end
-  end
-
-  assign wbuf_done_valid_o = |done_pend_q;
-  assign wbuf_done_idx_o   = done_idx_q[done_idx];
-  assign wbuf_done_dirty_o = done_dirty_q[done_idx];
-
   // entry state updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= {Cfg.mshrs{PhIdle}};
-      idle_prev_q <= '1;
       need_fill_q <= '0;
       rd_issued_q <= '0;
       beat_q <= '0;
@@ -526,16 +418,6 @@ module svl2_mshr #(
       snoop_done_q <= '0;
       keep_q <= '0;
       snp_dirty_q <= '0;
-      vic_lock_q <= '0;
-      wbuf_need_q <= '0;
-      wbuf_held_q <= '0;
-      l2_dirty_q <= '0;
-      vread_issued_q <= '0;
-      vread_landed_q <= '0;
-      vic_snoop_q <= '0;
-      l1_dirty_q <= '0;
-      done_pend_q <= '0;
-      older_q <= '0;
       cmo_q <= '0;
       io_strb_q <= '0;
       io_install_q <= '0;
@@ -544,10 +426,6 @@ module svl2_mshr #(
       io_snp_data_q <= '0;
     end else begin
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-        logic own_accept;
-        own_accept = op_accept && (op_idx == MshrBits'(m));
-        idle_prev_q[m] <= (phase_q[m] == PhIdle);
-
         // phase
         unique case (phase_q[m])
           PhIdle:  ;
@@ -561,7 +439,7 @@ module svl2_mshr #(
             end
           end
           PhComplete, PhGrant: begin
-            if (own_accept && (op_sel == SelComplete || op_sel == SelGrant)) begin
+            if (pass_taken[m]) begin
               phase_q[m] <= PhPass;
             end
           end
@@ -580,7 +458,7 @@ module svl2_mshr #(
           PhReplay: begin
             if (!list_valid[m][KindLine]) begin
               phase_q[m] <= PhIdle;
-            end else if (own_accept && op_sel == SelLine) begin
+            end else if (line_taken[m]) begin
               phase_q[m] <= PhReplayPass;
             end
           end
@@ -606,34 +484,6 @@ module svl2_mshr #(
           snp_dirty_q[m] <= req_done_dirty_i;
         end
 
-        // a CLEAN writes the owner's dirty data into the L2 first and then reads it out
-        if (req_done_valid_i && req_done_mshr_i == MshrBits'(m) && cmo_q[m]) begin
-          l2_dirty_q[m] <= l2_dirty_q[m] || req_done_dirty_i;
-        end
-
-        // victim progress
-        if (wbuf_req_valid_o && wbuf_gnt_valid_i && wb_idx == MshrBits'(m)) begin
-          wbuf_held_q[m] <= 1'b1;
-        end
-        if (own_accept && op_sel == SelVread) begin
-          vread_issued_q[m] <= 1'b1;
-        end
-        if (wbuf_l2_valid_i && vic_lock_q[m] && wbuf_held_q[m] && vread_issued_q[m]
-            && wbuf_q[m] == wbuf_l2_idx_i) begin
-          vread_landed_q[m] <= 1'b1;
-        end
-        if (victim_done_valid_i && victim_done_mshr_i == MshrBits'(m)) begin
-          vic_snoop_q[m] <= 1'b0;
-          l1_dirty_q[m]  <= victim_done_l1_dirty_i;
-        end
-        if (vic_release[m]) begin
-          vic_lock_q[m]  <= 1'b0;
-          done_pend_q[m] <= wbuf_need_q[m];
-        end
-        if (done_pend_q[m] && done_idx == MshrBits'(m)) begin
-          done_pend_q[m] <= 1'b0;
-        end
-
         // a new transaction, or a waiter taking the entry over
         if (cmd_start[m]) begin
           phase_q[m] <= (cmd_i.kind == OP_CMO && !cmd_i.needs_snoop) ? PhHold : PhWait;
@@ -646,23 +496,6 @@ module svl2_mshr #(
           snoop_done_q[m] <= 1'b0;
           keep_q[m] <= '0;
           snp_dirty_q[m] <= 1'b0;
-          vic_lock_q[m] <= cmd_i.victim_valid;
-          wbuf_need_q[m] <= cmd_i.victim_valid && cmd_i.victim_needs_wbuf;
-          wbuf_held_q[m] <= 1'b0;
-          l2_dirty_q[m] <= cmd_i.victim_valid && cmd_i.victim_dirty;
-          vread_issued_q[m] <= 1'b0;
-          vread_landed_q[m] <= 1'b0;
-          vic_snoop_q[m] <= cmd_i.victim_valid && cmd_i.victim_needs_snoop;
-          l1_dirty_q[m] <= 1'b0;
-          older_q[m] <= '0;
-          for (int unsigned k = 0; k < Cfg.mshrs; k++) begin
-            older_q[m][k] <= (k != m) && (phase_q[k] != PhIdle);
-          end
-        end
-        for (int unsigned k = 0; k < Cfg.mshrs; k++) begin
-          if (cmd_start[k] && k != m) begin
-            older_q[m][k] <= 1'b0;
-          end
         end
 
         // io
@@ -701,10 +534,6 @@ module svl2_mshr #(
       if (cmd_start[m]) begin
         req_q[m] <= cmd_i.req;
         way_q[m] <= WayBits'(cmd_i.way);
-        if (cmd_i.victim_valid) begin
-          vic_line_q[m] <= cmd_i.victim_line;
-        end
-        cmo_part_q[m] <= cmd_i.victim_part;
       end
       if (fill_valid_i && fill_mshr_i == MshrBits'(m)) begin
         line_q[m] <= io_merge(line_q[m], fill_line[m], io_strb_q[m]);
@@ -719,13 +548,6 @@ module svl2_mshr #(
       end
       if (cmd_start[m] && cmd_i.io_write) begin
         line_q[m] <= cmd_i.io_line;
-      end
-      if (wbuf_req_valid_o && wbuf_gnt_valid_i && wb_idx == MshrBits'(m)) begin
-        wbuf_q[m] <= wbuf_gnt_idx_i;
-      end
-      if (vic_release[m]) begin
-        done_idx_q[m]   <= wbuf_q[m];
-        done_dirty_q[m] <= l2_dirty_q[m] || l1_dirty_q[m];
       end
     end
   end
@@ -755,8 +577,7 @@ module svl2_mshr #(
 
   always_comb begin
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      closed[m] = list_valid[m][KindPinned] ||
-          (cmd_wait_here[m] && cmd_i.wait_kind == WAIT_PINNED);
+      closed[m] = list_valid[m][KindPinned] || (cmd_wait_here[m] && cmd_i.wait_kind == WAIT_PINNED);
     end
   end
 
@@ -776,42 +597,6 @@ module svl2_mshr #(
       end
     end
   end
-
-  // free entries, registered
-  // an entry is offered for allocation only from its second idle cycle, because a waiter
-  // enqueued in s4 on a lock or pin seen in s2 or s3 may still arrive for it
-  logic [Cfg.mshrs-1:0] free_d;
-  logic [MshrCountBits-1:0] free_count_d;
-  logic [MshrBits-1:0] alloc_idx_d;
-
-  always_comb begin
-    free_count_d = '0;
-    alloc_idx_d  = '0;
-    for (int m = int'(Cfg.mshrs) - 1; m >= 0; m--) begin
-      free_d[m] = phase_q[m] == PhIdle && idle_prev_q[m] && !cmd_start[m] && !cmd_wait_here[m]
-                  && list_valid[m] == '0 && !done_pend_q[m];
-      free_count_d = free_count_d + MshrCountBits'(free_d[m]);
-      if (free_d[m]) begin
-        alloc_idx_d = MshrBits'(m);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= '1;
-      free_count_q <= MshrCountBits'(Cfg.mshrs);
-      alloc_idx_q <= '0;
-    end else begin
-      free_q <= free_d;
-      free_count_q <= free_count_d;
-      alloc_idx_q <= alloc_idx_d;
-    end
-  end
-
-  assign free_mshr_count_o = free_count_q;
-  assign alloc_idx_o = alloc_idx_q;
-  assign entry_free_o = free_q;
 
   // maintenance
   logic [Cfg.mshrs-1:0] cmo_busy;
@@ -860,14 +645,6 @@ module svl2_mshr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_done_valid_i |-> phase_q[req_done_mshr_i] == PhWait && need_snoop_q[req_done_mshr_i]
                            && !snoop_done_q[req_done_mshr_i]);
-  victim_done_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_done_valid_i |-> vic_lock_q[victim_done_mshr_i] && vic_snoop_q[victim_done_mshr_i]
-                              && victim_go_o[victim_done_mshr_i]);
-  victim_l1_dirty_has_wbuf_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_done_valid_i && victim_done_l1_dirty_i
-      |-> wbuf_need_q[victim_done_mshr_i] || cmo_q[victim_done_mshr_i]);
   logic [Cfg.mshrs-1:0] idle_locked;
   always_comb begin
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
@@ -884,13 +661,6 @@ module svl2_mshr #(
   rd_req_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o);
-  wbuf_req_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wbuf_req_valid_o && !wbuf_gnt_valid_i |=> wbuf_req_valid_o && $stable(
-      wb_idx
-  ));
-  wbuf_gnt_requested_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wbuf_gnt_valid_i |-> wbuf_req_valid_o);
   done_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && (cmd_i.done || cmd_i.deferred)
@@ -904,10 +674,9 @@ module svl2_mshr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_enq |-> free_wait_count_o != '0 || wait_deq);
 
-  // free entries are idle, unlocked and without waiters, and the count shows them all
+  // free entries are idle, unlocked and without waiters
   logic [Cfg.mshrs-1:0] free_busy;
   logic [Cfg.mshrs-1:0] replay_locked;
-  logic [Cfg.mshrs-1:0] done_unheld;
   logic line_shared;
   always_comb begin
     line_shared = 1'b0;
@@ -915,7 +684,6 @@ module svl2_mshr #(
       free_busy[m] = free_q[m] && (phase_q[m] != PhIdle || vic_lock_q[m] || list_valid[m] != '0
           || done_pend_q[m]);
       replay_locked[m] = vic_lock_q[m] && (phase_q[m] == PhReplay || phase_q[m] == PhReplayPass);
-      done_unheld[m] = done_pend_q[m] && !(wbuf_need_q[m] && wbuf_held_q[m]);
       for (int unsigned k = 0; k < Cfg.mshrs; k++) begin
         if (k != m && phase_q[m] != PhIdle && phase_q[k] != PhIdle && !cmo_q[m] && !cmo_q[k]
             && req_q[m].line == req_q[k].line) begin
@@ -933,17 +701,8 @@ module svl2_mshr #(
 
   free_entry_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_busy == '0);
-  free_count_matches_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == MshrCountBits'($countones(
-      free_q
-  )) && (free_count_q == '0 || free_q[alloc_idx_q]));
   replay_unlocked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_locked == '0);
-  done_has_wbuf_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_unheld == '0);
-  replay_pops_waiter_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wait_deq == (op_accept && op_o.kind == OP_REQ));
   one_transaction_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_shared);
 

@@ -26,8 +26,8 @@ export SDC_FILE = $(SVL2_ROOT)/syn/constraints.sdc
 
 # SYNTHESIS is defined by the flow itself
 export SYNTH_HDL_FRONTEND = slang
-# no FSM extraction: flattened, the MSHR index registers (u_mshr.wb_owner_q, u_rd.fill_mshr_q)
-# look like state machines and their extraction runs for more than 20 minutes
+# no FSM extraction: flattened, the MSHR index registers (u_mshr.u_victim.wb_owner_q,
+# u_rd.fill_mshr_q) look like state machines and their extraction runs for more than 20 minutes
 export SYNTH_ARGS = -noabc -nofsm
 export VERILOG_DEFINES = -D SVL2_ASAP7
 ifeq ($(SVL2_BUILD),pnr)
