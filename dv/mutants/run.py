@@ -15,6 +15,7 @@ row a failing survivor.
 import argparse
 import os
 import queue
+import re
 import threading
 import pathlib
 import shutil
@@ -111,11 +112,18 @@ def run_test(test, work, log, timeout, jobs):
         names = test.split(":", 1)[1].replace(",", "|")
         cmd = [sys.executable, "dv/run_tests.py", "--build", "build/dv", "--filter", f"^({names})$",
                "--jobs", str(jobs)]
+    log.flush()
+    start = log.tell()
     try:
         result = subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                 timeout=timeout, env=tool_env(work))
     except subprocess.TimeoutExpired:
         return "timeout"
+    # a top-level build that fails runs no test, so it kills nothing
+    with open(log.name) as text:
+        text.seek(start)
+        if re.search(r"^build of \S+ failed", text.read(), re.MULTILINE):
+            return "no build"
     return "killed" if result.returncode != 0 else "survived"
 
 
