@@ -89,7 +89,7 @@ the same build with ``io_enable`` set. ``CfgFormal`` is the size of the formal p
      - 1
    * - ``rsp_slots``
      - Response slots per core in each bank
-     - 2
+     - 4
      - 1
      - 1
      - 1
