@@ -216,14 +216,14 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_s1_use
   always @(posedge clk) begin
     if (rst_n && models_ready && l1[0].sample_hits && l1[0].ops_outstanding > 0) begin
       s1_use[b][0]++;
-      if (dut.g_bank[b].u_bank.u_tagpipe.take_mshr) s1_use[b][1]++;
-      if (dut.g_bank[b].u_bank.u_tagpipe.take_credit) s1_use[b][2]++;
-      if (dut.g_bank[b].u_bank.u_tagpipe.take_port) begin
+      if (dut.g_bank[b].u_bank.u_tagpipe.u_arb.take_mshr) s1_use[b][1]++;
+      if (dut.g_bank[b].u_bank.u_tagpipe.u_arb.take_credit) s1_use[b][2]++;
+      if (dut.g_bank[b].u_bank.u_tagpipe.u_arb.take_port) begin
         if (dut.g_bank[b].u_bank.u_tagpipe.port_op_i.req.src == requester_t'(0)) s1_use[b][3]++;
         else s1_use[b][4]++;
       end
       if (!dut.g_bank[b].u_bank.u_tagpipe.s1_valid) s1_use[b][5]++;
-      if (dut.g_bank[b].u_bank.u_tagpipe.port_op_valid_i && !dut.g_bank[b].u_bank.u_tagpipe.take_port &&
+      if (dut.g_bank[b].u_bank.u_tagpipe.port_op_valid_i && !dut.g_bank[b].u_bank.u_tagpipe.u_arb.take_port &&
           dut.g_bank[b].u_bank.u_tagpipe.port_op_i.req.src == requester_t'(0)) s1_use[b][6]++;
     end
   end
