@@ -235,14 +235,16 @@ grant sent to the bridge would reach.
 Each part was timed on this machine, shared with other builds at a load of 13 to 18, with two
 compile jobs per build. Most of each top-level part is the build of its coverage model. The
 small and full configurations of the cpu list took 423 s and 1,425 s, those of the io list 444 s
-and 1,043 s, and the tag pipe and io slave unit runs 116 s and 382 s. The `make coverage JOBS=2`
-of the tree before the rewrite spent 3,983 s on the unit runs, side by side with 4,578 s on the
-cpu list, and its io list, begun 76 minutes into the run, had not finished 30 minutes later. `make coverage` therefore stays
-outside CI, which takes about 22 of its 30 minutes already. After the tag pipe was split into
-its arbiter, admission, command and slot units, the small configurations of both lists and the
-tag pipe unit runs were covered again (510 s, 641 s and 152 s). Every new unit came out at 100%,
-every exclusion still matched, and the block reached 99.4% of lines and 99.9% of branches. The
-three token cover points, which only full-configuration tests reach, were the only ones unhit.
+and 1,043 s, and the tag pipe and io slave unit runs 116 s and 382 s. The whole `make coverage
+JOBS=2` of the tree before the rewrite took 7,074 s. Its unit runs (3,983 s) ran beside the cpu
+list (4,578 s), which the io list (2,486 s) followed. That run failed on the decision unit at
+85.0% of lines and on three exclusions that matched no point, which the rewrite and the
+re-pointed exclusions remove. `make coverage` therefore stays outside CI, which takes about 22 of
+its 30 minutes already. After the tag pipe was split into its arbiter, admission, command and
+slot units, the small configurations of both lists and the tag pipe unit runs were covered again
+(510 s, 641 s and 152 s). Every new unit came out at 100%, every exclusion still matched, and the
+block reached 99.4% of lines and 99.9% of branches. The three token cover points, which only
+full-configuration tests reach, were the only ones unhit.
 
 ## Formal verification
 
