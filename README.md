@@ -244,7 +244,10 @@ its 30 minutes already. After the tag pipe was split into its arbiter, admission
 slot units, the small configurations of both lists and the tag pipe unit runs were covered again
 (510 s, 641 s and 152 s). Every new unit came out at 100%, every exclusion still matched, and the
 block reached 99.4% of lines and 99.9% of branches. The three token cover points, which only
-full-configuration tests reach, were the only ones unhit.
+full-configuration tests reach, were the only ones unhit. After the MSHR unit was split into its
+pass choice, victim record and free entry units, only the small configuration of the cpu list was
+covered again (369 s). The re-pointed MSHR exclusions matched, every MSHR file reached 100% of its
+lines, and their branches reached 88.5% to 100% on that list alone.
 
 ## Formal verification
 
