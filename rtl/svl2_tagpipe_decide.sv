@@ -111,16 +111,19 @@ module svl2_tagpipe_decide #(
   // A replay that needs a transaction while its holder is closed queues behind the pinned
   // waiter, as a request that meets the closed lock does.
   function automatic admit_e admit_of(logic served, logic can_start);
+    admit_e admit;
     if (locked || ((hit_i || victim_ok_i) && !served && replay_i && closed)) begin
-      return wait_free_i ? AdmitWaitLock : AdmitRetry;
+      admit = wait_free_i ? AdmitWaitLock : AdmitRetry;
     end else if (served) begin
-      return AdmitServe;
+      admit = AdmitServe;
     end else if (hit_i || victim_ok_i) begin
-      return can_start ? AdmitStart : AdmitRetry;
+      admit = can_start ? AdmitStart : AdmitRetry;
     end else if (pin_any_i && wait_free_i) begin
-      return AdmitWaitSet;
+      admit = AdmitWaitSet;
+    end else begin
+      admit = AdmitRetry;
     end
-    return AdmitRetry;
+    return admit;
   endfunction
 
   // direct grant kind from the others that remain present
