@@ -31,11 +31,13 @@ help:
 
 ci:
 	@start=$$(date +%s); \
+	rm -rf $(BUILD)/coverage; \
 	$(MAKE) --no-print-directory lint && \
 	$(MAKE) --no-print-directory -j2 elab && \
-	$(MAKE) --no-print-directory -j4 unit JOBS=2 || exit 1; \
+	$(MAKE) --no-print-directory coverage-unit UNIT_PARALLEL=4 JOBS=2 || exit 1; \
 	echo "ci before the top-level tests: $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory test-all JOBS=4; status=$$?; \
+	$(MAKE) --no-print-directory coverage-test JOBS=4; status=$$?; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=4 || status=1; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test_summary.log; exit $$status

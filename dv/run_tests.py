@@ -20,9 +20,7 @@ LISTS = {"cpu": "dv/tests/cases/tests.txt", "io": "dv/tests/cases/tests_io.txt"}
 RTL_LISTS = {"cpu": "rtl/svl2.f", "io": "rtl/svl2_io.f"}
 SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv", "dv/tb/svl2_tb_checkers.sv"]
 COVERAGE_SOURCES = ["dv/tb/svl2_tb_cover.sv"]
-# the C++ of a coverage build compiles without optimization, which takes a fraction of the time
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS",
-                  "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_list(path):
