@@ -4,6 +4,22 @@ Each row of `mutants.tsv` is a deliberate test bug. `run.py` applies the row to 
 tree in `build/mutant_work` and runs the test that the row names, which has to fail. The
 product never carries a row, and no build option turns one on.
 
+## Outcomes
+
+`run.py` prints one outcome a row and fails the run unless every row is killed, equivalent or
+waived.
+
+| outcome | meaning | passes |
+|---|---|---|
+| killed | the row's test failed | yes |
+| equivalent | the test passed and every proof script of the row passed in the same run | yes |
+| waived | the test passed and `waivers.tsv` names the row | yes |
+| survived | the test passed and the row has neither proof scripts nor a waiver | no |
+| not proved | the test passed and a proof script failed, stopped with an error, found no tool or ran past its limit | no |
+| no build | the copy failed lint, or the top-level build of the test failed | no |
+| timeout | the test ran past `--timeout` | no |
+| gone | the row's text is no longer in its file | no |
+
 ## Draws
 
 Rows are drawn by `draw.py` and never chosen or edited by hand. A draw keeps the rows already in
