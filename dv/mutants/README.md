@@ -44,13 +44,16 @@ uses, and at the full build where the proof finishes.
 
 | row | why the change cannot be seen | script | method | result |
 |---|---|---|---|---|
-| M31 | `wr_err_q` is read only in `busy_q && wr_err_q`, and `busy_q` resets with it. The first clock edge after reset loads `wr_err_q` from its input, and `busy_q` cannot be set before that edge, so the reset value is never read. | `M31_small.sby`, `M31_full.sby` | miter of the two units, started from reset, unbounded proof by abc pdr | CfgSmall and CfgFull proved |
-| M48 | `level_ok` is called with a need of at least 1 and, with at most two banks, at most 6, which is `Levels`. The loop then always assigns `ok`, and its initial value is never returned. | `M48_small.eqy`, `M48_full.eqy` | eqy with registers matched by name, sat on each partition | CfgSmall and CfgFull proved |
+| M31 | `wr_err_q` is read only in `busy_q && wr_err_q`, and `busy_q` resets with it. The first clock edge after reset loads `wr_err_q` from its input, and `busy_q` cannot be set before that edge, so the reset value is never read. | `M31_small.sby`, `M31_full.sby` | miter of the two units, started from reset, unbounded proof by abc pdr | CfgSmall proved in 161 s, CfgFull in 182 s |
+| M48 | `level_ok` is called with a need of at least 1 and, with at most two banks, at most 6, which is `Levels`. The loop then always assigns `ok`, and its initial value is never returned. | `M48_small.eqy`, `M48_full.eqy` | eqy with registers matched by name, sat on each partition | CfgSmall proved in 36 s, CfgFull in 34 s |
 
 The miter of M31 joins the outputs of both units into one assertion, merges the cells that are
 identical in both, and takes the state after one reset cycle as its initial state. Registers without a reset and the FIFO array start at
 zero in both units. The changed register feeds none of them, so both units hold the same
 values there whatever they start from.
+
+The times are wall-clock times of one `make mutants MUTANT_JOBS=2` run, with a single solver
+process a script.
 
 Only a survivor can be waived, by a line of `waivers.tsv`, and the file holds at most two rows.
 
