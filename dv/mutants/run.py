@@ -119,10 +119,10 @@ def run_test(test, work, log, timeout, jobs):
                                 timeout=timeout, env=tool_env(work))
     except subprocess.TimeoutExpired:
         return "timeout"
-    # a top-level build that fails runs no test, so it kills nothing
+    # a build that fails runs no test, so it kills nothing
     with open(log.name) as text:
         text.seek(start)
-        if re.search(r"^build of \S+ failed", text.read(), re.MULTILINE):
+        if re.search(r"^build of \S+ failed|^unit-\S+ \S+: build FAIL$", text.read(), re.MULTILINE):
             return "no build"
     return "killed" if result.returncode != 0 else "survived"
 

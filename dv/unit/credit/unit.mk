@@ -15,7 +15,7 @@ unit-credit:
 	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_credit -Mdir $(UNIT_CREDIT_DIR)/$$name \
 	    $(UNIT_CREDIT_RTL) dv/unit/credit/tb_credit.sv >$(UNIT_CREDIT_DIR)/$$name.build.log 2>&1 \
-	    || { cat $(UNIT_CREDIT_DIR)/$$name.build.log; exit 1; }; \
+	    || { cat $(UNIT_CREDIT_DIR)/$$name.build.log; echo "unit-credit $$name: build FAIL"; exit 1; }; \
 	  for s in $(UNIT_CREDIT_SEEDS); do \
 	    $(UNIT_CREDIT_DIR)/$$name/Vtb_credit +seed=$$s +cycles=$(UNIT_CREDIT_CYCLES) \
 	      $(call unit_coverage_file,$(UNIT_CREDIT_DIR)/$$name.seed$$s) \

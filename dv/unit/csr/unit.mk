@@ -14,7 +14,7 @@ unit-csr:
 	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_csr -Mdir $(UNIT_CSR_DIR)/$$name \
 	    $(UNIT_CSR_RTL) dv/unit/csr/tb_csr.sv >$(UNIT_CSR_DIR)/$$name.build.log 2>&1 \
-	    || { cat $(UNIT_CSR_DIR)/$$name.build.log; exit 1; }; \
+	    || { cat $(UNIT_CSR_DIR)/$$name.build.log; echo "unit-csr $$name: build FAIL"; exit 1; }; \
 	  for s in $(UNIT_CSR_SEEDS); do \
 	    $(UNIT_CSR_DIR)/$$name/Vtb_csr +seed=$$s +rounds=$(UNIT_CSR_ROUNDS) \
 	      $(call unit_coverage_file,$(UNIT_CSR_DIR)/$$name.seed$$s) \

@@ -11,7 +11,7 @@ unit-io:
 	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_io -Mdir $(UNIT_IO_DIR)/$$name \
 	    -f rtl/svl2.f dv/unit/io/tb_io.sv >$(UNIT_IO_DIR)/$$name.build.log 2>&1 \
-	    || { cat $(UNIT_IO_DIR)/$$name.build.log; exit 1; }; \
+	    || { cat $(UNIT_IO_DIR)/$$name.build.log; echo "unit-io $$name: build FAIL"; exit 1; }; \
 	done
 	@for run in $(UNIT_IO_RUNS); do \
 	  name=$$(echo $$run | cut -d: -f1); s=$$(echo $$run | cut -d: -f3); \

@@ -16,7 +16,7 @@ unit-mem:
 	  $(VERILATOR) --binary --output-groups 0 --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	    -GCfgSel=$$sel --top-module tb_mem -Mdir $(UNIT_MEM_DIR)/$$name \
 	    $(UNIT_MEM_RTL) dv/unit/mem/tb_mem.sv >$(UNIT_MEM_DIR)/$$name.build.log 2>&1 \
-	    || { cat $(UNIT_MEM_DIR)/$$name.build.log; exit 1; }; \
+	    || { cat $(UNIT_MEM_DIR)/$$name.build.log; echo "unit-mem $$name: build FAIL"; exit 1; }; \
 	  for s in $(UNIT_MEM_SEEDS); do \
 	    $(UNIT_MEM_DIR)/$$name/Vtb_mem +seed=$$s +cycles=$(UNIT_MEM_CYCLES) \
 	      $(call unit_coverage_file,$(UNIT_MEM_DIR)/$$name.seed$$s) \

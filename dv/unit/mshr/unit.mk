@@ -16,7 +16,7 @@ unit-mshr:
 	  $(VERILATOR) --binary --output-groups 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -GCfgSel=$$sel --top-module tb_mshr -Mdir $(UNIT_MSHR_DIR)/$$name \
 	    $(UNIT_MSHR_RTL) dv/unit/mshr/tb_mshr.sv >$(UNIT_MSHR_DIR)/$$name.build.log 2>&1 \
-	    || { cat $(UNIT_MSHR_DIR)/$$name.build.log; exit 1; }; \
+	    || { cat $(UNIT_MSHR_DIR)/$$name.build.log; echo "unit-mshr $$name: build FAIL"; exit 1; }; \
 	  for s in $(UNIT_MSHR_SEEDS); do \
 	    $(UNIT_MSHR_DIR)/$$name/Vtb_mshr +seed=$$s +cycles=$(UNIT_MSHR_CYCLES) \
 	      $(call unit_coverage_file,$(UNIT_MSHR_DIR)/$$name.seed$$s) \

@@ -17,7 +17,7 @@ unit-tagpipe:
 	    -GCfgSel=$$sel --top-module tb_tagpipe -Mdir $(UNIT_TAGPIPE_DIR)/$$name \
 	    $(UNIT_TAGPIPE_RTL) dv/unit/tagpipe/tb_tagpipe.sv \
 	    >$(UNIT_TAGPIPE_DIR)/$$name.build.log 2>&1 \
-	    || { cat $(UNIT_TAGPIPE_DIR)/$$name.build.log; exit 1; }; \
+	    || { cat $(UNIT_TAGPIPE_DIR)/$$name.build.log; echo "unit-tagpipe $$name: build FAIL"; exit 1; }; \
 	  for s in $(UNIT_TAGPIPE_SEEDS); do \
 	    $(UNIT_TAGPIPE_DIR)/$$name/Vtb_tagpipe +seed=$$s +cycles=$(UNIT_TAGPIPE_CYCLES) \
 	      $(call unit_coverage_file,$(UNIT_TAGPIPE_DIR)/$$name.seed$$s) \
