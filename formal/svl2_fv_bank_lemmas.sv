@@ -1120,3 +1120,43 @@
   end
   lemma_quota_a :
   assert property (@(posedge clk_i) !rst_ni || !quota_bad);
+
+  // An empty way keeps no presence, since a grant would read the bits it leaves behind.
+  logic empty_way_bad;
+  always_comb begin
+    empty_way_bad = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        if (!row[s].ways[w].valid && (row[s].ways[w].pres != '0 || row[s].ways[w].excl)) begin
+          empty_way_bad = 1'b1;
+        end
+        if (stage_holds[2] && !u_bank.u_tagpipe.s4_new_row.ways[w].valid
+            && (u_bank.u_tagpipe.s4_new_row.ways[w].pres != '0
+                || u_bank.u_tagpipe.s4_new_row.ways[w].excl)) begin
+          empty_way_bad = 1'b1;
+        end
+      end
+    end
+  end
+  lemma_empty_ways_a :
+  assert property (@(posedge clk_i) !(rst_ni && init_done) || !empty_way_bad);
+
+  // An open read or write leaves its line alone: a ReadShared or ReadUnique line and a written
+  // line stay I, a CleanUnique line is S or I, and a read and a write never share a line.
+  logic open_read_bad;
+  always_comb begin
+    open_read_bad = 1'b0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      if (rd_state_q[c] != RdIdle && ((rd_op_q[c] == REQ_CLEAN_UNIQUE
+          && st_q[c][rd_line_q[c]] >= StE) || (rd_op_q[c] != REQ_CLEAN_UNIQUE
+          && st_q[c][rd_line_q[c]] != StI))) begin
+        open_read_bad = 1'b1;
+      end
+      if (wr_state_q[c] != WrIdle && (st_q[c][wr_line_q[c]] != StI
+          || (rd_state_q[c] != RdIdle && rd_line_q[c] == wr_line_q[c]))) begin
+        open_read_bad = 1'b1;
+      end
+    end
+  end
+  lemma_open_reads_a :
+  assert property (@(posedge clk_i) !rst_ni || !open_read_bad);
