@@ -111,19 +111,19 @@ module svl2_tagpipe_decide #(
   // A replay that needs a transaction while its holder is closed queues behind the pinned
   // waiter, as a request that meets the closed lock does.
   function automatic admit_e admit_of(logic served, logic can_start);
-    admit_e admit;
+    admit_e outcome;
     if (locked || ((hit_i || victim_ok_i) && !served && replay_i && closed)) begin
-      admit = wait_free_i ? AdmitWaitLock : AdmitRetry;
+      outcome = wait_free_i ? AdmitWaitLock : AdmitRetry;
     end else if (served) begin
-      admit = AdmitServe;
+      outcome = AdmitServe;
     end else if (hit_i || victim_ok_i) begin
-      admit = can_start ? AdmitStart : AdmitRetry;
+      outcome = can_start ? AdmitStart : AdmitRetry;
     end else if (pin_any_i && wait_free_i) begin
-      admit = AdmitWaitSet;
+      outcome = AdmitWaitSet;
     end else begin
-      admit = AdmitRetry;
+      outcome = AdmitRetry;
     end
-    return admit;
+    return outcome;
   endfunction
 
   // direct grant kind from the others that remain present
