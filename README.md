@@ -50,22 +50,25 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 
 | command | what it does |
 |---|---|
-| `make ci` | lint, elab, unit tests, planted faults and the top-level tests of both builds; `.ci/run` runs the same steps |
+| `make ci` | lint, elab, the unit tests and the top-level tests of both builds on coverage models, the coverage report, and the planted faults; `.ci/run` runs the same steps |
 | `make lint` | Verilator -Wall and slang on the cpu and io builds |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit, credit units and io slave |
+| `make unit` | unit testbenches of the tag pipe, MSHR and snoop units, data unit, RAM wrappers, memory unit, register file, credit units (cpu and io builds) and io slave |
 | `make test VARIANT=cpu` | top-level tests of `dv/tests/cases/tests.txt` on CfgSmall and CfgFull, ending in `N passed, N failed` |
 | `make test VARIANT=io` | top-level tests of `dv/tests/cases/tests_io.txt` on CfgSmallIo and CfgFullIo, io tests and a few cpu tests |
-| `make mutants` | runs each planted fault of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy) |
+| `make mutants` | runs each of the 48 planted faults of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy), and proves a survivor equivalent with its scripts in `dv/mutants/equiv/` |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
-| `make coverage` | unit and top-level tests with Verilator line, branch and cover-point coverage, merged and reported per RTL file (outside CI) |
-| `make model` | rumur models of the message protocol and the tag pipe, eight runs of under a minute each (outside CI) |
+| `make coverage` | the unit tests and the top-level tests of both builds with Verilator line, branch and cover-point coverage, merged and reported per RTL file; the steps of `make ci` without lint, elab and planted faults |
+| `make model` | rumur models of the message protocol with maintenance operations and the io bridge, and of the tag pipe, twelve runs of 4 s to about 4 minutes each (outside CI) |
+| `make model-faults` | applies each planted fault of `model/faults.tsv` to a copy of its run's model, and every copy must fail its run (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
 
-The test command is `make ci`. It runs lint, elab and the unit tests, then the top-level lists of
-both builds side by side, then the planted faults, and ends with the line that counts the
-top-level tests of both builds.
+The test command is `make ci`. It runs lint and elab, then the unit tests, then the top-level
+lists of both builds side by side, then the coverage report and the planted faults, and ends with
+the line that counts the top-level tests of both builds. The unit and top-level tests of `make ci`
+are built with Verilator's line, branch and cover-point coverage, so the coverage report comes
+from the tests that CI runs anyway. `make test` builds the same tests without coverage.
 
 The top-level testbench is built once per configuration, and every test of that configuration
 runs on the one binary. Verilator's split files are compiled ungrouped (`--output-groups 0`), so
@@ -80,8 +83,14 @@ the generated files whose text it changes.
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the tree in
 `build/mutant_work` and runs the row's test, which has to fail. A row is found by its text, and
 its line number only chooses among equal lines. A row that survives, runs past the time limit,
-no longer finds its text or does not build fails the run. Only a survivor can be waived, by a
-line of `dv/mutants/waivers.tsv` that gives the reason why it is equivalent.
+no longer finds its text or does not build fails the run. A unit makefile prints a build FAIL
+line when its build fails, and a top-level build that fails runs no test, so neither counts as a
+kill. A survivor is proved equivalent by its scripts in `dv/mutants/equiv/` (eqy, or a SymbiYosys
+miter for a reset value), which compare the unit as shipped with the copy and must pass in the
+same run, or waived by a line of `dv/mutants/waivers.tsv` that gives the reason why it is
+equivalent. The rows M31 to M48 were drawn with
+`python3 dv/mutants/draw.py --per-unit 2 --seed 2026` over the register file, credit, quota,
+token, replacement, maintenance and io units, as `dv/mutants/README.md` records.
 
 `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache,
 took 1,344 s (22.4 minutes) on eight cores shared with one layout run: 594 s up to the top-level
@@ -109,17 +118,17 @@ tests, then the two top-level lists side by side and the 30 planted faults.
 | figure | target | measured | source |
 |---|---|---|---|
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
-| aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.41 lines per cycle | `make test`, throughput_full |
+| aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.71 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
-| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 27 cycles (13 solo) | `make test`, isolation_pipelined_full |
+| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 23 cycles (14 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.0 cycles, 65,538 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.042 per cycle | `make test`, cmo_rate_full |
-| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 1.14% | `make test`, fairness_weighted_full |
-| the same with 24 misses in flight per core | within 5% of share | 5.3% | `make test`, fairness_weighted_deep_full |
-| memory lines per partition, equal weights | within 3% of share | 0.02% | `make test`, fairness_equal_full |
+| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_full |
+| the same with 24 misses in flight per core | within 5% of share | 0.021% | `make test`, fairness_weighted_deep_full |
+| memory lines per partition, equal weights | within 3% of share | 0.005% | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.375 | `make test`, stream_retry_full |
+| streaming misses with retries | 0.5 lines per cycle | 0.392 | `make test`, stream_retry_full |
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints (-915.5 ps with the MSHR line RAMs) | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 237,862 cells, 34 macros | `make synth SYN_BUILD=pnr` |
@@ -146,13 +155,25 @@ slack of -1,071.3 ps with 2,656 failing endpoints in 3,744 s. Its worst paths ar
 unbuffered macro nets, into the tag RAM read address from the S1 arbiter (-1,071.3 ps) and from
 s4_valid_q into the data RAM enables (-293.9 ps), and the MSHR units are 180,128 cells of it,
 because of the line data in flops. Each synthesis run of the full build takes 45 to 95 minutes.
+No synthesis has been run since the full builds went from two to four response slots per core and
+bank, which adds 16 response slots of one response message each over the two banks, nor since
+the tag pipe and MSHR units were split into smaller modules.
 The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on the integrated tree before the io
 write wait, the maintenance fixes and error injection were added (974 s). Layout was run once on
 svl2_csr alone, on an earlier tree, to check the flow: every net routed, no router DRC violation,
 and setup and hold slack positive at both corners. `make pnr PNR_UNITS=svl2_tokens` laid out the
 token unit on the same tree as the pnr figures: 7,554 cells, all 7,806 signal nets routed, no
 router DRC violation, and setup and hold slack of 222.6 ps and 18.8 ps at the slow corner and
-624.1 ps and 39.0 ps at the fast corner. No other unit has been laid out.
+624.1 ps and 39.0 ps at the fast corner. `make pnr PNR_UNITS="svl2_quota svl2_credit"` laid out
+the quota and credit units on the tree before the tag pipe and MSHR split, with every signal net
+routed, no router DRC violation and positive setup and hold slack at both corners.
+
+| unit | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
+|---|---|---|---|---|---|
+| svl2_quota | 2,275 | 424.7 | 27.6 | 712.8 | 31.7 |
+| svl2_credit | 3,633 | 136.4 | 15.8 | 583.7 | 27.2 |
+
+No other unit has been laid out on this tree.
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,
