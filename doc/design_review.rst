@@ -315,7 +315,7 @@ their make target.
      - Documentation
      - The assumptions of the progress bound now include a B response within M cycles of the
        last W beat.
-     - ``make formal`` (``bank_bound_prove``, undecided so far)
+     - ``make formal`` (``bank_bound_prove.bound``, not closed by induction so far)
    * - U9
      - Partition 5 has TOKENS 0 and a balance below one token. A CLEAN_ALL charged to it has a
        step refused for its MSHR ceiling and answered RETRY to the maintenance sequencer. The

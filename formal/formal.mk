@@ -2,8 +2,8 @@ SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_REACH = writeback_completion writeback_snoop_race dataless_grant clean_unique_lost \
   dirty_victim_writeback fill_error_with_waiter retry_then_credit
-FORMAL_PROOFS ?= bank_bound bank bank_prove bank_bound_prove $(addprefix bank_reach.,$(FORMAL_REACH)) \
-  snoop mshr wait_pool mem port_link quota
+FORMAL_PROOFS ?= bank_bound bank bank_prove bank_bound_prove.lemmas bank_bound_prove.bound \
+  $(addprefix bank_reach.,$(FORMAL_REACH)) snoop mshr wait_pool mem port_link quota
 
 .PHONY: formal
 

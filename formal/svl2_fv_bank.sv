@@ -885,6 +885,20 @@ module svl2_fv_bank (
   logic [Cores-1:0][WaitBits-1:0] credit_wait_q;
   logic [Cores-1:0][WaitBits-1:0] wr_wait_q;
 
+  // A counter stops only at the answer to its own request. A response to the core's other
+  // request leaves it running.
+  logic [Cores-1:0] read_answered;
+  logic [Cores-1:0] credit_answered;
+  logic [Cores-1:0] write_answered;
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      read_answered[c] = rsp_take[c] && rsp[c].op inside {RSP_GRANT_S, RSP_GRANT_E,
+          RSP_GRANT_E_DATALESS, RSP_RETRY};
+      credit_answered[c] = rsp_take[c] && rsp[c].op == RSP_CREDIT;
+      write_answered[c] = rsp_take[c] && rsp[c].op == RSP_COMP;
+    end
+  end
+
   function automatic logic [WaitBits-1:0] wait_step(logic open, logic [WaitBits-1:0] count);
     return open ? count + WaitBits'(count != '1) : '0;
   endfunction
@@ -896,29 +910,37 @@ module svl2_fv_bank (
       wr_wait_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Cores; c++) begin
-        rd_wait_q[c] <= wait_step(rd_state_q[c] == RdInBank && !rsp_take[c], rd_wait_q[c]);
-        credit_wait_q[c] <= wait_step(rd_state_q[c] == RdRetried && !rsp_take[c], credit_wait_q[c]);
+        rd_wait_q[c] <= wait_step(rd_state_q[c] == RdInBank && !read_answered[c], rd_wait_q[c]);
+        credit_wait_q[c] <= wait_step(
+            rd_state_q[c] == RdRetried && !credit_answered[c], credit_wait_q[c]
+        );
         wr_wait_q[c] <= wait_step(
-            (wr_state_q[c] == WrInBank || wr_state_q[c] == WrDone) && !rsp_take[c], wr_wait_q[c]
+            (wr_state_q[c] == WrInBank || wr_state_q[c] == WrDone) && !write_answered[c],
+            wr_wait_q[c]
         );
       end
     end
   end
 
-  logic bound_bad;
+  logic [Cores-1:0] read_late;
+  logic [Cores-1:0] credit_late;
+  logic [Cores-1:0] write_late;
   logic [Cores-1:0] bound_tight;
   always_comb begin
-    bound_bad = 1'b0;
     for (int unsigned c = 0; c < Cores; c++) begin
-      bound_bad |= rd_wait_q[c] > WaitBits'(ResponseBound)
-          || credit_wait_q[c] > WaitBits'(ResponseBound)
-          || wr_wait_q[c] > WaitBits'(ResponseBound);
+      read_late[c] = rd_wait_q[c] > WaitBits'(ResponseBound);
+      credit_late[c] = credit_wait_q[c] > WaitBits'(ResponseBound);
+      write_late[c] = wr_wait_q[c] > WaitBits'(ResponseBound);
       bound_tight[c] = rd_wait_q[c] == WaitBits'(ResponseBound)
           || credit_wait_q[c] == WaitBits'(ResponseBound);
     end
   end
-  grant_bound_a :
-  assert property (@(posedge clk_i) !rst_ni || !bound_bad);
+  grant_bound_read_a :
+  assert property (@(posedge clk_i) !rst_ni || read_late == '0);
+  grant_bound_credit_a :
+  assert property (@(posedge clk_i) !rst_ni || credit_late == '0);
+  grant_bound_write_a :
+  assert property (@(posedge clk_i) !rst_ni || write_late == '0);
   grant_bound_reached_c :
   cover property (@(posedge clk_i) rst_ni && bound_tight != '0);
 `endif
@@ -926,6 +948,11 @@ module svl2_fv_bank (
   // induction lemmas of the unbounded proof
 `ifdef SVL2_FV_LEMMAS
   `include "svl2_fv_bank_lemmas.sv"
+`endif
+
+  // phase lemmas of the unbounded grant bound
+`ifdef SVL2_FV_BOUND_LEMMAS
+  `include "svl2_fv_bound_lemmas.sv"
 `endif
 
 endmodule
