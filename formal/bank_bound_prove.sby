@@ -4,11 +4,11 @@
 # phase lemmas of svl2_fv_bound_lemmas.sv, each proved by the same induction
 # response_expected_a, single_writer_a, owner_recorded_a and inclusion_a do not close by
 # induction and are removed as in bank_prove.sby
-# task lemmas proves the phase lemmas that close without the grant bound, and removes the
-# grant bound and the phase lemmas that still need lemmas on the fill, snoop and victim paths
+# task closed proves the write bound and the phase lemmas that close, and removes the read and
+# credit bounds and the phase lemmas that still need lemmas on the fill, snoop and victim paths
 # task bound proves everything and ends with an induction counterexample until they close
 [tasks]
-lemmas
+closed
 bound
 
 [options]
@@ -22,7 +22,7 @@ smtbmc yices
 read_slang -D SYNTHESIS -D SVL2_FV_LEMMAS -D SVL2_FV_BOUND_LEMMAS -Werror=unconnected-input-port -f bound.f -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
 chformal -remove -assert c:response_expected_a c:single_writer_a c:owner_recorded_a c:inclusion_a
-lemmas: chformal -remove -assert c:grant_bound_read_a c:grant_bound_credit_a c:grant_bound_write_a c:lemma_wait_phase_a c:lemma_grant_phase_a c:lemma_hold_phase_a c:lemma_replay_phase_a c:lemma_response_path_a
+closed: chformal -remove -assert c:grant_bound_read_a c:grant_bound_credit_a c:lemma_wait_phase_a c:lemma_grant_phase_a c:lemma_hold_phase_a c:lemma_replay_phase_a c:lemma_response_path_a
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx
 setundef -anyseq

@@ -190,3 +190,31 @@
   end
   lemma_response_path_a :
   assert property (@(posedge clk_i) !rst_ni || response_path_bad == '0);
+
+  // A write is answered at s4 of its pass and its COMP reaches the l1 three cycles later. A
+  // write sent back to the port keeps its count one cycle longer.
+  localparam int unsigned WriteBound = PipeDepth + 2;
+  logic [Cores-1:0] write_path_bad;
+  always_comb begin
+    for (int unsigned c = 0; c < Cores; c++) begin
+      write_path_bad[c] = wr_wait_q[c] > WaitBits'(WriteBound);
+      if (!(wr_state_q[c] inside {WrInBank, WrDone}) && wr_wait_q[c] > WaitBits'(PipeDepth)) begin
+        write_path_bad[c] = 1'b1;
+      end
+      for (int unsigned s = 0; s < PipeDepth; s++) begin
+        if (stage_own[c][s] && stage_kind[s] == OP_WRITE
+            && !(from_port_q[s] && wr_wait_q[c] == WaitBits'(s))) begin
+          write_path_bad[c] = 1'b1;
+        end
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        if (rsp_is(
+                rsp_here[c][k], rsp_here_op[c][k], 2'd2
+            ) && wr_wait_q[c] != WaitBits'(PipeDepth + k)) begin
+          write_path_bad[c] = 1'b1;
+        end
+      end
+    end
+  end
+  lemma_write_path_a :
+  assert property (@(posedge clk_i) !rst_ni || write_path_bad == '0);
