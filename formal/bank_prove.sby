@@ -28,8 +28,15 @@ setundef -anyseq
 ../rtl/svl2_secded_dec.sv
 ../rtl/svl2_repl.sv
 ../rtl/svl2_tagpipe_decide.sv
+../rtl/svl2_tagpipe_arb.sv
+../rtl/svl2_tagpipe_admit.sv
+../rtl/svl2_tagpipe_cmd.sv
+../rtl/svl2_tagpipe_slots.sv
 ../rtl/svl2_tagpipe.sv
 ../rtl/svl2_wait_pool.sv
+../rtl/svl2_mshr_pick.sv
+../rtl/svl2_mshr_victim.sv
+../rtl/svl2_mshr_free.sv
 ../rtl/svl2_mshr.sv
 ../rtl/svl2_snoop.sv
 ../rtl/svl2_data.sv
@@ -49,8 +56,15 @@ svl2_secded_enc.sv
 svl2_secded_dec.sv
 svl2_repl.sv
 svl2_tagpipe_decide.sv
+svl2_tagpipe_arb.sv
+svl2_tagpipe_admit.sv
+svl2_tagpipe_cmd.sv
+svl2_tagpipe_slots.sv
 svl2_tagpipe.sv
 svl2_wait_pool.sv
+svl2_mshr_pick.sv
+svl2_mshr_victim.sv
+svl2_mshr_free.sv
 svl2_mshr.sv
 svl2_snoop.sv
 svl2_data.sv

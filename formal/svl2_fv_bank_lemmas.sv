@@ -544,7 +544,7 @@
           if (stage_kind[s] == OP_VREAD && (stage_line[s] != u_bank.u_mshr.vic_line_q[m]
               || !u_bank.u_mshr.vic_lock_q[m] || !u_bank.u_mshr.wbuf_held_q[m]
               || !u_bank.u_mshr.l2_dirty_q[m] || !u_bank.u_mshr.vread_issued_q[m]
-              || u_bank.u_mshr.vread_landed_q[m])) begin
+              || u_bank.u_mshr.u_victim.vread_landed_q[m])) begin
             pass_bad = 1'b1;
           end
         end
@@ -612,7 +612,7 @@
     wait_holder = u_bank.u_tagpipe.s4_dec_q.wait_holder;
     holder_bad = (stage_valid[1] && u_bank.u_tagpipe.s3_pin_any_q
         && (u_bank.u_mshr.free_q[pin_holder] || (u_bank.u_mshr.phase_q[pin_holder] == PhIdle
-            && u_bank.u_mshr.idle_prev_q[pin_holder])))
+            && u_bank.u_mshr.u_free.idle_prev_q[pin_holder])))
         || (stage_valid[1] && u_bank.u_tagpipe.s3_pin_any_q
             && u_bank.u_mshr.req_q[pin_holder].line[0] != stage_set[1])
         || (stage_valid[2] && u_bank.u_tagpipe.s4_dec_q.wait_valid
@@ -728,8 +728,8 @@
           || credits_open[c] != 8'(rd_state_q[c] == RdRetried) + retries_open[c]
           || writes_open[c] != 8'(wr_state_q[c] == WrInBank)
           || comps_open[c] != 8'(wr_state_q[c] == WrDone)
-          || 4'(u_bank.u_tagpipe.rsp_cnt_q[c]) + rsp_slot_used[c] != 4'd1
-          || 4'(u_bank.u_tagpipe.grant_cnt_q[c]) + grant_slot_used[c] != 4'd1) begin
+          || 4'(u_bank.u_tagpipe.u_slots.rsp_cnt_q[c]) + rsp_slot_used[c] != 4'd1
+          || 4'(u_bank.u_tagpipe.u_slots.grant_cnt_q[c]) + grant_slot_used[c] != 4'd1) begin
         txn_bad = 1'b1;
       end
     end
@@ -755,8 +755,8 @@
           || u_bank.u_mshr.done_pend_q[m];
       holders += 2'(held);
       own_reads = 2'(u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.wbuf_held_q[m]
-                     && u_bank.u_mshr.vread_issued_q[m] && !u_bank.u_mshr.vread_landed_q[m]);
-      if (u_bank.u_mshr.vic_lock_q[m] && ((u_bank.u_mshr.vread_landed_q[m]
+                     && u_bank.u_mshr.vread_issued_q[m] && !u_bank.u_mshr.u_victim.vread_landed_q[m]);
+      if (u_bank.u_mshr.vic_lock_q[m] && ((u_bank.u_mshr.u_victim.vread_landed_q[m]
           && !u_bank.u_mshr.vread_issued_q[m]) || (u_bank.u_mshr.vread_issued_q[m]
           && !(u_bank.u_mshr.wbuf_held_q[m] && u_bank.u_mshr.l2_dirty_q[m]))
           || (u_bank.u_mshr.wbuf_held_q[m] && !u_bank.u_mshr.wbuf_need_q[m])
@@ -765,7 +765,7 @@
       end
       if (held && u_bank.u_mshr.wbuf_q[m] != '0) victim_progress_bad = 1'b1;
       if (u_bank.u_mshr.done_pend_q[m] && (u_bank.u_mshr.vic_lock_q[m]
-          || u_bank.u_mshr.done_idx_q[m] != '0)) begin
+          || u_bank.u_mshr.u_victim.done_idx_q[m] != '0)) begin
         victim_progress_bad = 1'b1;
       end
       if (own_reads != '0 && reads_out != 2'd1) victim_progress_bad = 1'b1;
@@ -777,9 +777,9 @@
         || (reads_out != '0 && holders == '0)) begin
       victim_progress_bad = 1'b1;
     end
-    if (u_bank.u_mshr.wb_owner_valid_q && !(u_bank.u_mshr.vic_lock_q[u_bank.u_mshr.wb_owner_q]
-        && u_bank.u_mshr.wbuf_need_q[u_bank.u_mshr.wb_owner_q]
-        && !u_bank.u_mshr.wbuf_held_q[u_bank.u_mshr.wb_owner_q])) begin
+    if (u_bank.u_mshr.u_victim.wb_owner_valid_q && !(u_bank.u_mshr.vic_lock_q[u_bank.u_mshr.u_victim.wb_owner_q]
+        && u_bank.u_mshr.wbuf_need_q[u_bank.u_mshr.u_victim.wb_owner_q]
+        && !u_bank.u_mshr.wbuf_held_q[u_bank.u_mshr.u_victim.wb_owner_q])) begin
       victim_progress_bad = 1'b1;
     end
   end

@@ -1791,7 +1791,9 @@ module tb_tagpipe #(
       for (int g = 0; g < GrantEntries; g++) begin
         if (ack_pick[c] < 0 && gt_valid[c][g] && $urandom_range(5) == 0) ack_pick[c] = g;
       end
-      pop_pick[c] = (rsp_queue[c] > 0) && ($urandom_range(2) == 0);
+      // outside the directed cases the port stops taking responses for 64 of every 512 cycles,
+      // so that deep response slots also fill
+      pop_pick[c] = (rsp_queue[c] > 0) && (directed || cycle % 512 >= 64) && ($urandom_range(2) == 0);
     end
 
     // mshr lifecycles
