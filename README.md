@@ -296,39 +296,58 @@ that a port added to a unit stops the proof instead of becoming a free input.
 
 | property | proof | method | depth | result |
 |---|---|---|---|---|
-| single writer: no other core holds a line that a core holds in E or M (`single_writer_a`), and the E or M holder is the recorded exclusive owner or has its victim snoop due (`owner_recorded_a`) | bank | abc bmc3 | 24 | pass |
-| inclusion: every line an L1 holds has its presence bit or an MSHR victim record with its snoop due (`inclusion_a`), and the directory is consistent (`dir_consistent_a`) | bank | abc bmc3 | 24 | pass |
-| one transaction per line: no two MSHRs lock one line, request or victim (`one_transaction_per_line_a`) | bank | abc bmc3 | 24 | pass |
-| nothing duplicated: every grant, RETRY and COMP answers an open request of its core, so none is answered twice, every CREDIT answers one RETRY of its partition, and a write outcome only a write in the bank (`response_expected_a`, `outcome_expected_a`); that nothing is lost is the grant bound below | bank | abc bmc3 | 24 | pass |
-| a snoop never overtakes an unacknowledged grant (`snoop_after_ack_a`) | bank | abc bmc3 | 24 | pass |
-| MSHRs charged to a partition never above its ceiling (`mshr_ceiling_a`) | bank | abc bmc3 | 24 | pass |
-| grant within N = 40 cycles (`grant_bound_a`, assumptions below) for every request | bank_bound_prove | abc pdr, 900 s | unbounded | time-out, undecided (fails) |
-| grant within 22 cycles under the same assumptions, for the requests taken in the first cycles after the invalidation walk, with the invariants above also asserted | bank_bound | abc bmc3 | 28 | pass |
+| one transaction per line: no two MSHRs lock one line, request or victim (`one_transaction_per_line_a`) | bank_prove | smtbmc yices, k-induction with 37 lemmas | unbounded (k = 3) | pass |
+| the directory is consistent (`dir_consistent_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
+| a write outcome only for a write in the bank (`outcome_expected_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
+| a snoop never overtakes an unacknowledged grant (`snoop_after_ack_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
+| MSHRs charged to a partition never above its ceiling (`mshr_ceiling_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
+| single writer: no other core holds a line that a core holds in E or M (`single_writer_a`), and the E or M holder is the recorded exclusive owner or has its victim snoop due (`owner_recorded_a`) | bank | abc bmc3 | 28 | pass, bounded only |
+| inclusion: every line an L1 holds has its presence bit or an MSHR victim record with its snoop due (`inclusion_a`) | bank | abc bmc3 | 28 | pass, bounded only |
+| nothing duplicated: every grant, RETRY and COMP answers an open request of its core, and every CREDIT one RETRY of its partition (`response_expected_a`) | bank | abc bmc3 | 28 | pass, bounded only |
+| every write has its outcome and COMP within 5 cycles (`grant_bound_write_a`), with seven phase lemmas | bank_bound_prove.closed | smtbmc yices, k-induction | unbounded (k = 3) | pass |
+| every read-class request is granted and every RETRY credited within N = 40 cycles (`grant_bound_read_a`, `grant_bound_credit_a`) | bank_bound_prove.bound | smtbmc yices, k-induction | unbounded (k = 3) | induction counterexample, not proved (fails) |
+| grant within 22 cycles for the requests taken in the first cycles after the invalidation walk, with the invariants above also asserted | bank_bound | abc bmc3 | 28 | pass |
+
+`bank` asserts all nine bank invariants to depth 28, and `bank_prove` proves the five in the
+table unbounded. The lemmas of `formal/svl2_fv_bank_lemmas.sv` are assertions proved by the same
+induction, never assumptions on design state: the tag pipe's stage rows against the tag RAM,
+MSHRs against the tag RAM and each other, the wait pool, credit reservations and partition
+charges, each core's open transactions, slot and grant entry counts, snoops queued and answered,
+and the abstract memory. The other four invariants need lemmas that tie each line's state in an
+L1 to the snoop answers, keep bits and grants in flight, and the drafted set does not yet close.
 
 The grant bound assumes what section Guarantees of the Interface Specification states: the
 memory finishes each read within M = 2 cycles and grants a waiting write-back buffer within M
 cycles, each L1 takes a response or snoop within K = 1 cycle and answers a snoop or sends an
-ACK within K cycles, and tokens and ceilings never refuse.
+ACK within K cycles, and tokens and ceilings never refuse. `formal/bound.f` gives M, K and N to
+both bound proofs. Each core has a wait counter for its open read-class request, its RETRY and
+its write, and each counter stops only at the answer to its own request. The phase lemmas of
+`formal/svl2_fv_bound_lemmas.sv` bound the age of an operation in each stage of the pipe and of
+an MSHR pass. The bounds of the MSHR wait, grant, hold and replay phases are not yet proved, and
+neither are reads that went through the wait pool, so the read and credit halves of the bound
+stay open. The write counter counts the time in the bank, not the wait of a parked write for its
+snoop answer before it is offered again.
 
 Each `bank_reach` task removes the invariants, asserts that one corner case never happens and
-searches up to depth 40 for the trace that breaks it. The search uses the prompt environment
-(`SVL2_FV_PROMPT`), in which each L1 takes every response and snoop in the cycle of its offer and
-answers as soon as the port can carry the answer, and the memory returns the beats of a read in
-order from the next cycle and grants its write-back buffer as soon as it is free. It also draws
-the L1 lines from set 0 only (`SVL2_FV_SET0_LINES`), one line for most cases, two for the RETRY
-and three for the dirty victim. The bank proof allows all of these choices, so each trace is a
-run of the bank proof. A task passes only when the step of its trace lies within the depth of
-the bank proof, and a case reached later or not at all fails `make formal`.
+searches up to depth 32 for the trace that breaks it. Every search uses prompt L1s
+(`SVL2_FV_PROMPT`), which take every response and snoop in the cycle of its offer and answer as
+soon as the port can carry the answer, and L1 lines from set 0 only (`SVL2_FV_SET0_LINES`). All
+but the fill error search also use a prompt memory (`SVL2_FV_PROMPT_MEMORY`) and clean fills
+(`SVL2_FV_NO_FILL_ERROR`), and all but the RETRY search no refusals (`SVL2_FV_NO_REFUSAL`). The
+bank proof allows all of these choices, so each trace is a run of the bank proof. A task passes
+only when the step of its trace lies within the depth of the bank proof, and a case reached later
+or not at all fails `make formal`. The reset walk and the memory latency are already at their
+minimum, so the step counts come from the bank's own latencies.
 
 | corner case | bank_reach task | reached in step |
 |---|---|---|
-| a WriteBack completion | writeback_completion | 27, beyond depth 24 (fails) |
+| a WriteBack completion | writeback_completion | 27 |
 | a WriteBack racing a snoop | writeback_snoop_race | 21 |
-| a dataless CleanUnique grant | dataless_grant | not by step 37, where the search was stopped (fails) |
-| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not by step 35, where the search was stopped (fails) |
-| a dirty victim write-back | dirty_victim_writeback | search not finished on this tree (fails) |
-| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | search not finished on this tree (fails) |
-| a RETRY followed by its CREDIT | retry_then_credit | search not finished on this tree (fails) |
+| a dataless CleanUnique grant | dataless_grant | 38 in a search to depth 44, beyond depth 28 (fails) |
+| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not by step 43 of a search to depth 44 (fails) |
+| a dirty victim write-back | dirty_victim_writeback | 29, beyond depth 28 (fails) |
+| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | 12 |
+| a RETRY followed by its CREDIT | retry_then_credit | 18 |
 
 The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
 target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
@@ -338,14 +357,15 @@ conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservat
 partition never above its ceiling). The snoop proof holds the maintenance victim input low and
 leaves the write-back buffer request of each victim free.
 
-On this tree `make formal JOBS=2` ran on a machine loaded by other builds, with a load average
-of 30 to 50 on 8 cores. The run was cut short after about 70 minutes, while `dataless_grant` and
-`clean_unique_lost` were still searching, so the whole target's run time is not measured. Up to
-then `bank` took 823 s, `bank_bound` 1,460 s, `bank_bound_prove` 1,622 s against its 900 s limit,
-`writeback_completion` 422 s and `writeback_snoop_race` 814 s. The other reach
-tasks and the unit proofs were started again on their own and were stopped unfinished after 35
-minutes, still in the netlist preparation. Earlier on this tree, before the unconnected-input check, the unit proofs passed in 7
-to 153 s each.
+On this tree, `make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"`
+passed the six unit proofs in 42 s, and `make formal JOBS=2 FORMAL_PROOFS="bank_prove
+bank_bound_prove.closed"` passed both in 118 s and 120 s. The other bank tasks were run on their
+own with `formal/run_proof.sh` on the tree just before the tag pipe and MSHR units were split, on
+a machine loaded to 15 to 18 by other builds. Each further step of `bank` about doubles its time:
+depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
+needs, would take about four hours. `bank_bound_prove.bound` took 38 s to its counterexample,
+`bank_bound` 394 s and the searches 93 to 339 s each. The whole `make formal` was not run and
+would take well over an hour at JOBS=2, most of it the depth-28 `bank` run.
 
 In simulation, `dv/tb/svl2_tb_checkers.sv` binds `svl2_tb_bank_checker` to every `svl2_bank` in
 the top-level testbench, so the properties above run in every Verilator test at the small and
@@ -362,10 +382,9 @@ events it sees.
 
 | item | reason |
 |---|---|
-| isolation_pipelined_full | partition 0's hit latency p99 is 25 to 27 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (13 solo). The test's stage printout puts the extra wait in the port queue (18 cycles at p99 from REQ to the offer at S1, 7 solo), while S1 arbitration adds at most 4 and the response path at most 3. PORT_WEIGHT[0] = 8 gave 24 cycles, and a port loss limit of 1 with that weight 22. Two attempts have not fixed it. The likely causes are the stream cores' write-class requests, which the per-bank arbiter takes ahead of every read, and the two response slots per core and bank of the full build. An arbiter that takes a core's write or read in one weighted turn was written but not measured |
-| fairness_weighted_deep_full | with 24 misses in flight per core, partition 0 sends too few lines (5.3% from its share against 5%). Two attempts have not fixed it. The credit arbiter takes partitions in plain round-robin, so partition 0, which holds half of the tokens, gets about a quarter of the MSHRs that free, and its token bucket fills. Giving a partition whose bucket is nearly full the first credit is the likely fix, not yet built or measured |
+| isolation_pipelined_full | partition 0's hit latency p99 is 23 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (14 solo). The test's stage printout puts the extra wait in the port queue (16 cycles at p99 from REQ to the offer at S1, 5 solo) and 3 cycles in S1 arbitration, while bank 1's S1 takes 716 MSHR passes and 531 credit passes of the streams and leaves core 0's offer waiting in 448 cycles. No write of cores 1 to 3 is taken ahead of core 0's reads. Earlier attempts gave 24 cycles (PORT_WEIGHT[0] = 8), 22 (with a port loss limit of 1) and, for an arbiter that takes a core's write or read in one weighted turn, no change; four response slots per core and bank brought it from 27 to 23. The remaining wait is S1's share between the port and the MSHR and credit passes of the streams |
 | stream_dirty_full | 0.444 lines per cycle against 0.5 after two attempts. Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 72 cycles at 50 cycles of memory latency. 0.5 needs a round trip of 64 cycles or less, which needs the fill beats forwarded to the response ahead of the install pass |
-| stream_retry_full | 0.375 lines per cycle against 0.5 after two attempts. An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. A request refused only for want of a free MSHR would have to wait in the wait pool instead of being answered RETRY, which is not built |
+| stream_retry_full | 0.392 lines per cycle against 0.5 after two attempts (0.375 with two response slots per core and bank). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. A request refused only for want of a free MSHR would have to wait in the wait pool instead of being answered RETRY, which is not built |
 | io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
 | io replay data path | the replay of an io write that waited on a lock reads the line and strobes of its bridge slot from the bank's S2 into S3, through the port and a multiplexer over every slot. The path has not been synthesized and is a timing risk at 333 MHz |
@@ -373,12 +392,12 @@ events it sees.
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is back in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, which the beat-wide line RAMs cannot do yet; `make synth` of the full build therefore needs `SYNTH_MEMORY_MAX_BITS=8320` |
 | timing | `make synth` of this tree misses 333 MHz before placement by 1,071 ps (figures above), on the unbuffered nets from the S1 arbiter into the tag RAM read address and from the S4 data command into the data RAM enables. A second attempt registered the tag RAM read address and the data RAM command at the macro pins (a new stage between S1 and S2, and one ahead of the data RAM) and kept the MSHR line data in RAM wrappers, one per source of line data. Synthesized with `make synth JOBS=2` at the flow's limit of 4,096 bits, it gave 397,957 cells, 264 macros and -8.6 ps with nine failing endpoints, all on the combinational APB path from PADDR to PRDATA. It lengthens every hit and miss by two cycles (hit_latency_full 11 cycles, throughput_full 1.23 lines per cycle), and with it fairness_weighted_full misses its limit (9.4% against 5%, because partition 0's 16 misses in flight no longer carry its share) and isolation_pipelined_full rises to 31 cycles, so it is not part of this tree |
-| area of the pnr build | 237,862 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, but only svl2_csr (on an earlier tree) and svl2_tokens have been laid out |
-| module size | svl2_tagpipe.sv (1,238 lines), svl2_mshr.sv, svl2_port_link.sv and svl2_mem_wbuf.sv are over the 600 lines of logic past which a module is split |
+| area of the pnr build | 237,862 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota and svl2_credit have been laid out clean. The snoop, MSHR, tag pipe, data, memory and port units have not |
+| module size | svl2_port_link.sv and svl2_mem_wbuf.sv (about 760 lines each) are over the 600 lines of logic past which a module is split. svl2_tagpipe.sv and svl2_mshr.sv are split, with 539 and 431 lines of logic |
 | coverage | `make coverage` runs outside CI. It now covers the unit tests and the top-level lists of both builds, compiles at -O0 and writes a report per build and a merged one, but it has not completed a run on this tree, so its run time is unknown and the figures above are from the cpu build before the maintenance and io merge |
 | coverage, cover points | the new cover points of the maintenance and io paths have not been counted by a complete run. retry_no_free_mshr, credit_after_mshr_retry, single_bit_error_corrected, double_bit_error_detected, scrub_written and the fill error with waiters crossed with SLVERR and DECERR were hit on a small coverage build by mshr_full_retry_small, ecc_inject_small and fill_error_small, with six other rows |
 | coverage, lines not reached | the register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports. The arms of the decision unit's grant kind function are excluded because Verilator 5.052 counts no coverage on an if arm that ends in a return, and a rewrite with a result variable would remove the exclusion |
 | formal | `make formal` fails and runs outside CI, and its full run time was not measured on this tree. The bank invariants are proved to depth 24 for every legal environment and to depth 28 under the grant-bound assumptions, and abc pdr decides them neither together nor one at a time within 900 s. A WriteBack completion is first reached in step 27, a dataless CleanUnique grant not by step 37 and a losing CleanUnique not by step 35. The dirty victim write-back, fill SLVERR with a waiter and RETRY-then-CREDIT searches did not finish on this tree. `bank_bound_prove` times out, so the N = 40 grant bound is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
-| protocol models | each `make model` run finishes in under a minute, but the protocol runs enable one of CleanUnique, Evict and silent drops each, so a race between two different ones of them is not checked, and neither model includes maintenance operations; the pipe model has no io requests |
-| planted faults | the 30 drawn rows cover the RAM wrappers, SECDED, data, FIFO, arbiter, memory, MSHR, wait pool, snoop, core link and tag pipe units. svl2_csr, svl2_credit, svl2_quota, svl2_tokens, svl2_repl, svl2_cmo_seq and the io bridge units have no rows yet, because their rows must be drawn by `dv/mutants/draw.py`, whose unit list now includes the maintenance and io units, and that draw has not been made |
+| protocol models | `svl2_protocol_all` (CleanUnique, Evict and silent drops together, 244 s) and `svl2_protocol_cmo_io` (203 s) run close to the 300 s limit of a run and fail by time-out on a more loaded machine. The maintenance runs are cut to one core with two lines, or several cores on one line, because two cores with two lines did not finish in ten minutes, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
+| planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
 | CI time | `make ci` takes about 22 minutes (figure in Building and testing), but `make coverage` and `make formal`, which belong in CI once every unit runs at the top level, run outside it, because coverage has not completed a run on this tree and formal fails and runs well past the thirty-minute aim on its own |
