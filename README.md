@@ -93,8 +93,11 @@ equivalent. The rows M31 to M48 were drawn with
 token, replacement, maintenance and io units, as `dv/mutants/README.md` records.
 
 `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache,
-took 1,344 s (22.4 minutes) on eight cores shared with one layout run: 594 s up to the top-level
-tests, then the two top-level lists side by side and the 30 planted faults.
+took 2,893 s (48.2 minutes) on eight cores shared with one layout run: 789 s up to the top-level
+tests, most of it the unit tests on coverage models (623 s), 694 s for the two top-level lists
+side by side, then the coverage report and about 1,400 s for the 48 planted faults. The planted
+faults' top-level builds are built without coverage, so they no longer find the objects of the
+top-level builds in the compiler cache.
 
 ## Features
 
@@ -138,9 +141,10 @@ tests, then the two top-level lists side by side and the 30 planted faults.
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
 | io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
 | longest wait of an io write on a line that cores 0 and 1 take in turn with ReadUnique | | 62 cycles (CfgSmallIo), 569 cycles (CfgFullIo) | `make test VARIANT=io`, io_write_locked_small and io_write_locked_full |
-| RTL line points hit, cpu build | 90% per file and for the block | 99.8% (552 of 553), every file at least 94.4%, before the maintenance and io merge | `make coverage` |
-| RTL branch points hit, cpu build | 90% per file and for the block | 99.7% (638 of 640), every file at least 97.5%, before the maintenance and io merge | `make coverage` |
-| test plan cover points hit, cpu build | every point | 58 of 63, before the maintenance and io merge | `make coverage` |
+| RTL line points hit, both builds | 90% per file and for the block | 99.9% (748 of 749), every file at least 96.4% | `make ci` (coverage report) |
+| RTL branch points hit, both builds | 90% per file and for the block | 100% (908 of 908) | `make ci` (coverage report) |
+| test plan cover points hit | every point | 130 of 130 | `make ci` (coverage report) |
+| RTL lines and branches, cpu build alone / io build alone | | 99.1% and 96.6% / 99.2% and 98.9% | `make ci` (build reports) |
 
 The full build was synthesized three times with `make synth JOBS=2` or `JOBS=4`. On the tree before
 the storage moves and timing fixes, with `SYNTH_MEMORY_MAX_BITS=8320`, it gave 553,343 cells, 192
@@ -164,14 +168,16 @@ svl2_csr alone, on an earlier tree, to check the flow: every net routed, no rout
 and setup and hold slack positive at both corners. `make pnr PNR_UNITS=svl2_tokens` laid out the
 token unit on the same tree as the pnr figures: 7,554 cells, all 7,806 signal nets routed, no
 router DRC violation, and setup and hold slack of 222.6 ps and 18.8 ps at the slow corner and
-624.1 ps and 39.0 ps at the fast corner. `make pnr PNR_UNITS="svl2_quota svl2_credit"` laid out
-the quota and credit units on the tree before the tag pipe and MSHR split, with every signal net
-routed, no router DRC violation and positive setup and hold slack at both corners.
+624.1 ps and 39.0 ps at the fast corner. `make pnr PNR_UNITS="svl2_quota svl2_credit svl2_snoop"`
+laid out the quota, credit and snoop units on the tree before the tag pipe and MSHR split, with
+every signal net routed, no router DRC violation and positive setup and hold slack at both
+corners.
 
 | unit | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|
 | svl2_quota | 2,275 | 424.7 | 27.6 | 712.8 | 31.7 |
 | svl2_credit | 3,633 | 136.4 | 15.8 | 583.7 | 27.2 |
+| svl2_snoop | 7,122 | 463.4 | 15.9 | 710.9 | 32.2 |
 
 No other unit has been laid out on this tree.
 
@@ -242,33 +248,14 @@ cover points are cover properties in `dv/tb/svl2_tb_cover.sv`, bound by module t
 pipe, MSHR, memory, write-back buffer, token, data, maintenance sequencer and io bridge units, and
 `build/coverage/report.txt` lists each with its count.
 
-The figures in the table come from the tree with the grant kind function of the decision unit
-written with a result variable. Its top-level lists ran with `dv/run_tests.py --coverage --jobs 2
---build-jobs 2`, one configuration of one build at a time, and its tag pipe and io slave unit
-runs with `make unit-tagpipe unit-io COVERAGE=1`. The other unit runs come from a `make coverage
-JOBS=2` of the tree before that change, which differs only in the decision unit, and those units
-do not compile it. Three line points and one branch point of the decision unit stay unhit although
-the tests reach them. They are the arms of its admission function, which end in a return, and
-Verilator 5.052 counts no such arm, as it counted none of the grant kind arms before their
-rewrite. The one io bridge line left unhit is the default arm of its response case, which only a
-grant sent to the bridge would reach.
-
-Each part was timed on this machine, shared with other builds at a load of 13 to 18, with two
-compile jobs per build. Most of each top-level part is the build of its coverage model. The
-small and full configurations of the cpu list took 423 s and 1,425 s, those of the io list 444 s
-and 1,043 s, and the tag pipe and io slave unit runs 116 s and 382 s. The whole `make coverage
-JOBS=2` of the tree before the rewrite took 7,074 s. Its unit runs (3,983 s) ran beside the cpu
-list (4,578 s), which the io list (2,486 s) followed. That run failed on the decision unit at
-85.0% of lines and on three exclusions that matched no point, which the rewrite and the
-re-pointed exclusions remove. `make coverage` therefore stays outside CI, which takes about 22 of
-its 30 minutes already. After the tag pipe was split into its arbiter, admission, command and
-slot units, the small configurations of both lists and the tag pipe unit runs were covered again
-(510 s, 641 s and 152 s). Every new unit came out at 100%, every exclusion still matched, and the
-block reached 99.4% of lines and 99.9% of branches. The three token cover points, which only
-full-configuration tests reach, were the only ones unhit. After the MSHR unit was split into its
-pass choice, victim record and free entry units, only the small configuration of the cpu list was
-covered again (369 s). The re-pointed MSHR exclusions matched, every MSHR file reached 100% of its
-lines, and their branches reached 88.5% to 100% on that list alone.
+The figures in the table come from the coverage report of the final `make ci` run of this tree
+(figure in Building and testing). The one line point left unhit is the io bridge's default arm of
+its response case, which only a grant sent to the bridge would reach. The register file's counter
+saturation arm is reached only by `ecc_count_saturation_small`, which presets the counter through
+the hierarchy with a force, because software cannot preset it. The cpu build report alone has
+three files below 90% (the tag pipe arbiter, the decision unit and the MSHR unit), whose missing
+points the runs of the io build reach, and 101 of the 130 cover points, because the io cover
+points have no instance in the cpu build.
 
 ## Formal verification
 
@@ -392,12 +379,10 @@ events it sees.
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is back in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, which the beat-wide line RAMs cannot do yet; `make synth` of the full build therefore needs `SYNTH_MEMORY_MAX_BITS=8320` |
 | timing | `make synth` of this tree misses 333 MHz before placement by 1,071 ps (figures above), on the unbuffered nets from the S1 arbiter into the tag RAM read address and from the S4 data command into the data RAM enables. A second attempt registered the tag RAM read address and the data RAM command at the macro pins (a new stage between S1 and S2, and one ahead of the data RAM) and kept the MSHR line data in RAM wrappers, one per source of line data. Synthesized with `make synth JOBS=2` at the flow's limit of 4,096 bits, it gave 397,957 cells, 264 macros and -8.6 ps with nine failing endpoints, all on the combinational APB path from PADDR to PRDATA. It lengthens every hit and miss by two cycles (hit_latency_full 11 cycles, throughput_full 1.23 lines per cycle), and with it fairness_weighted_full misses its limit (9.4% against 5%, because partition 0's 16 misses in flight no longer carry its share) and isolation_pipelined_full rises to 31 cycles, so it is not part of this tree |
-| area of the pnr build | 237,862 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota and svl2_credit have been laid out clean. The snoop, MSHR, tag pipe, data, memory and port units have not |
+| area of the pnr build | 237,862 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota, svl2_credit and svl2_snoop have been laid out clean. The MSHR, tag pipe, data, memory and port units have not |
 | module size | svl2_port_link.sv and svl2_mem_wbuf.sv (about 760 lines each) are over the 600 lines of logic past which a module is split. svl2_tagpipe.sv and svl2_mshr.sv are split, with 539 and 431 lines of logic |
-| coverage | `make coverage` runs outside CI. It now covers the unit tests and the top-level lists of both builds, compiles at -O0 and writes a report per build and a merged one, but it has not completed a run on this tree, so its run time is unknown and the figures above are from the cpu build before the maintenance and io merge |
-| coverage, cover points | the new cover points of the maintenance and io paths have not been counted by a complete run. retry_no_free_mshr, credit_after_mshr_retry, single_bit_error_corrected, double_bit_error_detected, scrub_written and the fill error with waiters crossed with SLVERR and DECERR were hit on a small coverage build by mshr_full_retry_small, ecc_inject_small and fill_error_small, with six other rows |
-| coverage, lines not reached | the register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports. The arms of the decision unit's grant kind function are excluded because Verilator 5.052 counts no coverage on an if arm that ends in a return, and a rewrite with a result variable would remove the exclusion |
-| formal | `make formal` fails and runs outside CI, and its full run time was not measured on this tree. The bank invariants are proved to depth 24 for every legal environment and to depth 28 under the grant-bound assumptions, and abc pdr decides them neither together nor one at a time within 900 s. A WriteBack completion is first reached in step 27, a dataless CleanUnique grant not by step 37 and a losing CleanUnique not by step 35. The dirty victim write-back, fill SLVERR with a waiter and RETRY-then-CREDIT searches did not finish on this tree. `bank_bound_prove` times out, so the N = 40 grant bound is not proved. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
+| coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
+| formal | `make formal` fails and runs outside CI, and its whole run was not measured. Five bank invariants (one transaction per line, directory consistency, write outcome, snoop after ACK, MSHR ceiling) and the write half of the grant bound are proved unbounded by k-induction. `single_writer_a`, `owner_recorded_a`, `inclusion_a` and `response_expected_a` are proved to depth 28 only, because their induction needs lemmas that tie each line's L1 state to the snoop answers, keep bits and grants in flight. The dirty victim write-back (step 29), the dataless CleanUnique grant (step 38) and the losing CleanUnique (not by step 43) lie beyond that depth, and each further step of the bank proof about doubles its run time. The read and credit halves of the N = 40 grant bound end with an induction counterexample, because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds. The bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
 | protocol models | `svl2_protocol_all` (CleanUnique, Evict and silent drops together, 244 s) and `svl2_protocol_cmo_io` (203 s) run close to the 300 s limit of a run and fail by time-out on a more loaded machine. The maintenance runs are cut to one core with two lines, or several cores on one line, because two cores with two lines did not finish in ten minutes, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
 | planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
-| CI time | `make ci` takes about 22 minutes (figure in Building and testing), but `make coverage` and `make formal`, which belong in CI once every unit runs at the top level, run outside it, because coverage has not completed a run on this tree and formal fails and runs well past the thirty-minute aim on its own |
+| CI time | `make ci` took 48.2 minutes (figure in Building and testing), over the thirty-minute aim, and `make formal`, which belongs in CI, runs outside it because it fails and its bank proof at depth 28 alone takes over an hour. Most of the excess is the planted faults' top-level builds, which miss the compiler cache since the CI tests build coverage models; building the planted faults with the same coverage flags would let them share it, and is not done |
