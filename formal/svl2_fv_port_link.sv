@@ -283,7 +283,7 @@ module svl2_fv_port_link (
       + 3'(u_dut.rd_owed_q) + 3'(rd_queued) == 3'(RdSlots));
   wr_credits_conserved_a :
   assert property (@(posedge clk_i) !rst_ni || 3'(l1_wr_q) + 3'(wr_credit)
-      + 3'(u_dut.wr_owed_q) + 3'(u_dut.wr_slot_busy_q) == 3'(WrSlots));
+      + 3'(u_dut.wr_owed_q) + 3'(u_dut.u_write.wr_slot_busy_q) == 3'(WrSlots));
   snprsp_credits_conserved_a :
   assert property (@(posedge clk_i) !rst_ni || 3'(l1_snprsp_q) + 3'(snprsp_credit)
       + 3'(u_dut.snprsp_owed_q) + 3'(u_dut.snprsp_slot_busy_q) == 3'(SnprspSlots));
@@ -337,7 +337,7 @@ module svl2_fv_port_link (
   assert property (@(posedge clk_i) !rst_ni || rd_in_q - rd_out_q == 3'(rd_queued));
   wr_count_a :
   assert property (@(posedge clk_i) !rst_ni
-      || wr_in_q - wr_out_q == 3'(!u_dut.gen_wr_queue[0].u_wr_idx_fifo.empty_o));
+      || wr_in_q - wr_out_q == 3'(!u_dut.u_write.gen_wr_queue[0].u_wr_idx_fifo.empty_o));
   snprsp_count_a :
   assert property (@(posedge clk_i) !rst_ni || snprsp_in_q - snprsp_out_q == 3'(snprsp_head_valid));
   ack_count_a :
@@ -353,7 +353,7 @@ module svl2_fv_port_link (
   logic rsp_data_q;
   always_ff @(posedge clk_i) begin
     if (rd_flit) rd_mark_q <= req_mark_i;
-    if (u_dut.rsp_start) begin
+    if (u_dut.u_mux.rsp_start) begin
       rsp_mark_q <= rsp_head_mark_i;
       rsp_data_q <= rsp_head_has_data_i;
     end

@@ -18,6 +18,8 @@ rtl/svl2_mshr_free.sv
 rtl/svl2_mshr.sv
 rtl/svl2_port.sv
 rtl/svl2_port_bank_arb.sv
+rtl/svl2_port_link_write.sv
+rtl/svl2_port_link_mux.sv
 rtl/svl2_port_link.sv
 rtl/svl2_quota.sv
 rtl/svl2_repl.sv

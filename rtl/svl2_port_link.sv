@@ -69,24 +69,14 @@ module svl2_port_link
   localparam int unsigned WrSlots = Cfg.wr_req_slots;
   localparam int unsigned SnprspSlots = Cfg.snprsp_slots;
   localparam int unsigned AckSlots = Cfg.ack_slots;
-  localparam int unsigned WrSlotBits = idx_bits(WrSlots);
   localparam int unsigned SnprspSlotBits = idx_bits(SnprspSlots);
   localparam int unsigned RdCreditBits = $clog2(RdSlots + 1);
   localparam int unsigned WrCreditBits = $clog2(WrSlots + 1);
   localparam int unsigned SnprspCreditBits = $clog2(SnprspSlots + 1);
   localparam int unsigned AckCreditBits = $clog2(AckSlots + 1);
   localparam int unsigned BankIdxBits = idx_bits(Cfg.banks);
-  // the l1 may hold at most 15 rsp and 15 snp credits of this port
-  localparam int unsigned L1CreditBits = 4;
 
-  typedef logic [WrSlotBits-1:0] wr_slot_t;
   typedef logic [SnprspSlotBits-1:0] snprsp_slot_t;
-
-  typedef enum logic [1:0] {
-    WR_IDLE,
-    WR_FLIGHT,
-    WR_PARKED
-  } wr_state_e;
 
   // request flit decode
   logic flit_read;
@@ -184,148 +174,32 @@ module svl2_port_link
   end
 
   // write line slots
-  svl2_bank_req_t wr_slot_req_q[WrSlots];
-  svl2_line_t wr_slot_line_q[WrSlots];
-  logic [WrSlots-1:0] wr_slot_busy_q;
-  logic [WrSlots-1:0] wr_slot_free;
-  logic wr_open_q;
-  wr_slot_t wr_open_slot_q;
-  logic [BankIdxBits-1:0] wr_open_bank_q;
   logic wr_first;
-  logic wr_second;
-  wr_slot_t wr_alloc;
-  logic [Cfg.banks-1:0] wr_idx_push;
-  wr_slot_t wr_idx_push_data;
-  logic [Cfg.banks-1:0] wr_idx_empty;
-  wr_slot_t [Cfg.banks-1:0] wr_head_slot;
-  wr_state_e [Cfg.banks-1:0] wr_state_q;
-  logic [Cfg.banks-1:0] wr_seen_q;
   logic [Cfg.banks-1:0] wr_done;
-  logic [Cfg.banks-1:0] unused_wr_idx_full;
-  logic [Cfg.banks-1:0][$clog2(WrSlots+1)-1:0] unused_wr_idx_count;
+  logic [WrSlots-1:0] wr_slot_busy;
 
-  assign wr_first  = req_valid_i && flit_write && !wr_open_q;
-  assign wr_second = req_valid_i && wr_open_q;
-
-  always_comb begin
-    wr_slot_free = '0;
-    for (int unsigned b = 0; b < Cfg.banks; b++) begin
-      if (wr_done[b]) begin
-        wr_slot_free[wr_head_slot[b]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    wr_alloc = '0;
-    for (int s = WrSlots - 1; s >= 0; s--) begin
-      if (!wr_slot_busy_q[s]) begin
-        wr_alloc = wr_slot_t'(s);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_slot_busy_q <= '0;
-      wr_open_q <= 1'b0;
-      wr_open_slot_q <= '0;
-      wr_open_bank_q <= '0;
-    end else begin
-      wr_slot_busy_q <= wr_slot_busy_q & ~wr_slot_free;
-      if (wr_first) begin
-        wr_slot_busy_q[wr_alloc] <= 1'b1;
-      end
-      if (wr_first && !req_i.last) begin
-        wr_open_q <= 1'b1;
-        wr_open_slot_q <= wr_alloc;
-        wr_open_bank_q <= flit_bank;
-      end else if (wr_second) begin
-        wr_open_q <= 1'b0;
-      end
-    end
-  end
-
-  // beat 0 is the low half of the line
-  always_ff @(posedge clk_i) begin
-    if (wr_first) begin
-      wr_slot_req_q[wr_alloc] <= flit_req;
-      wr_slot_line_q[wr_alloc].data[BeatBits-1:0] <= req_i.data;
-      wr_slot_line_q[wr_alloc].poison[WordsPerBeat-1:0] <= req_i.poison;
-    end
-    if (wr_second) begin
-      wr_slot_line_q[wr_open_slot_q].data[LineBits-1:BeatBits] <= req_i.data;
-      wr_slot_line_q[wr_open_slot_q].poison[WordsPerLine-1:WordsPerBeat] <= req_i.poison;
-    end
-  end
-
-  always_comb begin
-    wr_idx_push = '0;
-    wr_idx_push_data = wr_open_slot_q;
-    if (wr_second) begin
-      wr_idx_push[wr_open_bank_q] = 1'b1;
-    end else if (wr_first && req_i.last) begin
-      wr_idx_push[flit_bank] = 1'b1;
-      wr_idx_push_data = wr_alloc;
-    end
-  end
-
-  for (genvar b = 0; b < Cfg.banks; b++) begin : gen_wr_queue
-    assign wr_done[b] = wr_outcome_valid_i[b] && (wr_outcome_i[b] == WR_DONE);
-
-    svl2_fifo #(
-        .data_t(wr_slot_t),
-        .Depth (WrSlots)
-    ) u_wr_idx_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (wr_idx_push[b]),
-        .data_i (wr_idx_push_data),
-        .pop_i  (wr_done[b]),
-        .data_o (wr_head_slot[b]),
-        .empty_o(wr_idx_empty[b]),
-        .full_o (unused_wr_idx_full[b]),
-        .count_o(unused_wr_idx_count[b])
-    );
-
-    // a snoop response seen while the write is in the pipe may be the one that parked it
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_state_q[b] <= WR_IDLE;
-        wr_seen_q[b]  <= 1'b0;
-      end else begin
-        unique case (wr_state_q[b])
-          WR_IDLE: begin
-            if (wr_issue_i[b]) begin
-              wr_state_q[b] <= WR_FLIGHT;
-              wr_seen_q[b]  <= snprsp_seen_i[b];
-            end
-          end
-          WR_FLIGHT: begin
-            wr_seen_q[b] <= wr_seen_q[b] || snprsp_seen_i[b];
-            if (wr_outcome_valid_i[b]) begin
-              if (wr_done[b] || wr_seen_q[b] || snprsp_seen_i[b]) begin
-                wr_state_q[b] <= WR_IDLE;
-              end else begin
-                wr_state_q[b] <= WR_PARKED;
-              end
-            end
-          end
-          WR_PARKED: begin
-            if (snprsp_seen_i[b]) begin
-              wr_state_q[b] <= WR_IDLE;
-            end
-          end
-          default: wr_state_q[b] <= WR_IDLE;
-        endcase
-      end
-    end
-
-    assign wr_head_valid_o[b] = !wr_idx_empty[b] && (wr_state_q[b] == WR_IDLE);
-    assign wr_head_o[b].req = wr_slot_req_q[wr_head_slot[b]];
-    assign wr_head_o[b].strb = '0;
-    assign wr_head_o[b].line_data = wr_slot_line_q[wr_head_slot[b]];
-  end
+  svl2_port_link_write #(
+      .Cfg  (Cfg),
+      .req_t(req_t)
+  ) u_write (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .req_valid_i       (req_valid_i),
+      .req_i             (req_i),
+      .write_i           (flit_write),
+      .write_back_i      (flit_write_data),
+      .bank_i            (flit_bank),
+      .bank_req_i        (flit_req),
+      .wr_head_valid_o   (wr_head_valid_o),
+      .wr_head_o         (wr_head_o),
+      .wr_issue_i        (wr_issue_i),
+      .wr_outcome_valid_i(wr_outcome_valid_i),
+      .wr_outcome_i      (wr_outcome_i),
+      .snprsp_seen_i     (snprsp_seen_i),
+      .first_o           (wr_first),
+      .done_o            (wr_done),
+      .slot_busy_o       (wr_slot_busy)
+  );
 
   // snoop response slots
   svl2_snprsp_msg_t snprsp_slot_q[SnprspSlots];
@@ -482,136 +356,27 @@ module svl2_port_link
     end
   end
 
-  // response mux, whole messages
-  logic [L1CreditBits-1:0] rsp_credits_q;
-  logic rsp_second_q;
-  logic [BankIdxBits-1:0] rsp_bank_q;
-  logic rsp_start;
-  logic [Cfg.banks-1:0] rsp_grant;
-  logic [BankIdxBits-1:0] rsp_grant_bank;
-  logic rsp_grant_valid;
-  logic [Cfg.banks-1:0] rsp_req;
-  svl2_rsp_msg_t rsp_msg;
-  logic rsp_beat;
-  logic rsp_last;
-  logic [BankIdxBits-1:0] rsp_bank;
-
-  assign rsp_req = (!rsp_second_q && (rsp_credits_q != '0)) ? rsp_head_valid_i : '0;
-
-  svl2_rr_arb #(
-      .Width(Cfg.banks)
-  ) u_rsp_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rsp_req),
-      .advance_i(rsp_start),
-      .grant_o  (rsp_grant),
-      .valid_o  (rsp_grant_valid)
+  // response and snoop muxes
+  svl2_port_link_mux #(
+      .Cfg  (Cfg),
+      .rsp_t(rsp_t),
+      .snp_t(snp_t)
+  ) u_mux (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o),
+      .rsp_credit_i    (rsp_credit_i),
+      .snp_valid_o     (snp_valid_o),
+      .snp_o           (snp_o),
+      .snp_credit_i    (snp_credit_i),
+      .rsp_head_valid_i(rsp_head_valid_i),
+      .rsp_head_i      (rsp_head_i),
+      .rsp_pop_o       (rsp_pop_o),
+      .snp_head_valid_i(snp_head_valid_i),
+      .snp_head_i      (snp_head_i),
+      .snp_pop_o       (snp_pop_o)
   );
-
-  always_comb begin
-    rsp_grant_bank = '0;
-    for (int unsigned b = 0; b < Cfg.banks; b++) begin
-      if (rsp_grant[b]) begin
-        rsp_grant_bank = BankIdxBits'(b);
-      end
-    end
-  end
-
-  assign rsp_start = rsp_grant_valid;
-  assign rsp_bank  = rsp_second_q ? rsp_bank_q : rsp_grant_bank;
-  assign rsp_msg   = rsp_head_i[rsp_bank];
-  assign rsp_beat  = rsp_second_q;
-  assign rsp_last  = rsp_second_q || !rsp_msg.has_data;
-
-  always_comb begin
-    rsp_pop_o = '0;
-    if ((rsp_start || rsp_second_q) && rsp_last) begin
-      rsp_pop_o[rsp_bank] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_credits_q <= '0;
-      rsp_second_q <= 1'b0;
-      rsp_bank_q <= '0;
-      rsp_valid_o <= 1'b0;
-    end else begin
-      rsp_credits_q <= rsp_credits_q + L1CreditBits'(rsp_credit_i) - L1CreditBits'(rsp_start);
-      rsp_second_q  <= rsp_start && !rsp_last;
-      if (rsp_start) begin
-        rsp_bank_q <= rsp_grant_bank;
-      end
-      rsp_valid_o <= rsp_start || rsp_second_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_start || rsp_second_q) begin
-      rsp_o.op <= rsp_msg.op;
-      rsp_o.txn <= rsp_msg.txn;
-      rsp_o.grant <= rsp_msg.grant;
-      rsp_o.part <= rsp_msg.part;
-      rsp_o.bank <= 1'(rsp_bank);
-      rsp_o.beat <= rsp_beat;
-      rsp_o.last <= rsp_last;
-      if (rsp_beat) begin
-        rsp_o.poison <= rsp_msg.line_data.poison[WordsPerLine-1:WordsPerBeat];
-        rsp_o.data   <= rsp_msg.line_data.data[LineBits-1:BeatBits];
-      end else begin
-        rsp_o.poison <= rsp_msg.has_data ? rsp_msg.line_data.poison[WordsPerBeat-1:0] : '0;
-        rsp_o.data   <= rsp_msg.line_data.data[BeatBits-1:0];
-      end
-    end
-  end
-
-  // snoop mux
-  logic [L1CreditBits-1:0] snp_credits_q;
-  logic [Cfg.banks-1:0] snp_req;
-  logic [Cfg.banks-1:0] snp_grant;
-  logic snp_start;
-  snp_t snp_sel;
-
-  assign snp_req = (snp_credits_q != '0) ? snp_head_valid_i : '0;
-
-  svl2_rr_arb #(
-      .Width(Cfg.banks)
-  ) u_snp_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (snp_req),
-      .advance_i(snp_start),
-      .grant_o  (snp_grant),
-      .valid_o  (snp_start)
-  );
-
-  assign snp_pop_o = snp_grant;
-
-  always_comb begin
-    snp_sel = snp_head_i[0];
-    for (int unsigned b = 1; b < Cfg.banks; b++) begin
-      if (snp_grant[b]) begin
-        snp_sel = snp_head_i[b];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snp_credits_q <= '0;
-      snp_valid_o   <= 1'b0;
-    end else begin
-      snp_credits_q <= snp_credits_q + L1CreditBits'(snp_credit_i) - L1CreditBits'(snp_start);
-      snp_valid_o   <= snp_start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (snp_start) begin
-      snp_o <= snp_sel;
-    end
-  end
 
 `ifndef SYNTHESIS
   // credits held by the l1, rebuilt from the pulses
@@ -646,7 +411,7 @@ module svl2_port_link
       rd_total = rd_total + (RdCreditBits + 1)'(rd_count[b]);
     end
     wr_total = (WrCreditBits + 1)'(l1_wr_q) + (WrCreditBits + 1)'(req_wr_credit_o) +
-        (WrCreditBits + 1)'(wr_owed_q) + (WrCreditBits + 1)'($countones(wr_slot_busy_q));
+        (WrCreditBits + 1)'(wr_owed_q) + (WrCreditBits + 1)'($countones(wr_slot_busy));
     snprsp_total = (SnprspCreditBits + 1)'(l1_snprsp_q) +
         (SnprspCreditBits + 1)'(snprsp_credit_o) + (SnprspCreditBits + 1)'(snprsp_owed_q) +
         (SnprspCreditBits + 1)'($countones(snprsp_slot_busy_q));
@@ -680,18 +445,10 @@ module svl2_port_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !init_done_i |-> !rd_credit && !wr_credit && !snprsp_credit && !ack_credit);
 
+
   // flit framing
   only_core_ops_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> flit_read || flit_write);
-  single_flit_last_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && !wr_open_q |-> req_i.last == !flit_write_data);
-  write_back_second_beat_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_second |-> flit_write_data && req_i.last && (req_i.txn == wr_slot_req_q[wr_open_slot_q].txn)
-      && (req_i.line == wr_slot_req_q[wr_open_slot_q].line));
-  write_slot_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_first |-> !wr_slot_busy_q[wr_alloc]);
   snprsp_single_flit_last_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       snprsp_first |-> snprsp_i.last == !snprsp_i.dirty);
@@ -706,57 +463,11 @@ module svl2_port_link
   ack_pop_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_pop_i |-> ack_head_valid_o);
 
-  // write heads
-  for (genvar b = 0; b < Cfg.banks; b++) begin : gen_wr_asserts
-    issue_idle_head_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_i[b] |-> wr_head_valid_o[b]);
-    outcome_in_flight_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_outcome_valid_i[b] |-> wr_state_q[b] == WR_FLIGHT);
+  // read heads
+  for (genvar b = 0; b < Cfg.banks; b++) begin : gen_rd_asserts
     rd_pop_valid_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pop_i[b] |-> rd_head_valid_o[b]);
-    rsp_pop_valid_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_pop_o[b] |-> rsp_head_valid_i[b]);
   end
-
-  // rsp and snp credits from the l1
-  rsp_credit_no_overflow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_credit_i |-> (rsp_credits_q != '1) || rsp_start);
-  snp_credit_no_overflow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snp_credit_i |-> (snp_credits_q != '1) || snp_start);
-  rsp_start_has_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_start |-> rsp_credits_q != '0);
-  snp_start_has_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_start |-> snp_credits_q != '0);
-
-  // a data message leaves as two back-to-back beats of one message
-  rsp_second_beat_follows_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o && !rsp_o.last |=> rsp_valid_o && rsp_o.beat && rsp_o.last &&
-      (rsp_o.txn == $past(
-      rsp_o.txn
-  )) && (rsp_o.op == $past(
-      rsp_o.op
-  )) && (rsp_o.bank == $past(
-      rsp_o.bank
-  )));
-  rsp_first_beat_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && !rsp_o.beat |-> !$past(
-      rsp_valid_o && !rsp_o.last
-  ));
-  svl2_rsp_msg_t rsp_first_msg_q;
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_start) begin
-      rsp_first_msg_q <= rsp_msg;
-    end
-  end
-
-  rsp_head_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_second_q |-> rsp_head_valid_i[rsp_bank_q] && (rsp_msg == rsp_first_msg_q));
 `endif
 
 endmodule
