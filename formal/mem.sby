@@ -8,7 +8,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_mem_rd.sv svl2_sram_1r1w.sv svl2_mem_wbuf.sv svl2_mem.sv svl2_fv_mem.sv --top svl2_fv_mem
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_fifo.sv svl2_rr_arb.sv svl2_mem_rd.sv svl2_sram_1r1w.sv svl2_mem_wbuf_table.sv svl2_mem_wbuf_data.sv svl2_mem_wbuf.sv svl2_mem.sv svl2_fv_mem.sv --top svl2_fv_mem
 prep -top svl2_fv_mem
 
 [files]
@@ -17,6 +17,8 @@ prep -top svl2_fv_mem
 ../rtl/svl2_rr_arb.sv
 ../rtl/svl2_mem_rd.sv
 ../rtl/svl2_sram_1r1w.sv
+../rtl/svl2_mem_wbuf_table.sv
+../rtl/svl2_mem_wbuf_data.sv
 ../rtl/svl2_mem_wbuf.sv
 ../rtl/svl2_mem.sv
 svl2_fv_mem.sv

@@ -328,27 +328,27 @@ module svl2_fv_mem (
   logic order_bad;
 
   always_comb begin
-    pend_valid = u_dut.u_wbuf.pend_valid_q[0];
-    pend_issued = u_dut.u_wbuf.pend_issued_q[0];
+    pend_valid = u_dut.u_wbuf.u_table.pend_valid_q[0];
+    pend_issued = u_dut.u_wbuf.u_table.pend_issued_q[0];
     issued_count = '0;
     watch_count = '0;
     b_watch = 1'b0;
     order_bad = 1'b0;
     for (int unsigned e = 0; e < Outstanding; e++) begin
-      pend_is_watch[e] = u_dut.u_wbuf.pend_line_q[0][e] == watch_line;
-      if (pend_valid[e] && u_dut.u_wbuf.pend_wbuf_q[0][e] != '0) order_bad = 1'b1;
+      pend_is_watch[e] = u_dut.u_wbuf.u_table.pend_line_q[0][e] == watch_line;
+      if (pend_valid[e] && u_dut.u_wbuf.u_table.pend_wbuf_q[0][e] != '0) order_bad = 1'b1;
       issued_count = issued_count + 2'(pend_valid[e] && pend_issued[e]);
       watch_count  = watch_count + 2'(pend_valid[e] && pend_is_watch[e]);
       if (u_dut.u_wbuf.b_valid_q && pend_valid[e] && pend_issued[e]
-          && u_dut.u_wbuf.pend_order_q[0][e] == '0) begin
+          && u_dut.u_wbuf.u_table.pend_order_q[0][e] == '0) begin
         b_watch = pend_is_watch[e];
       end
       // the ghost keeps issued writes in address order, shifted by a b being retired
       if (pend_valid[e] && pend_issued[e]) begin
-        if (32'(u_dut.u_wbuf.pend_order_q[0][e]) >= 32'(aw_count_q) + 32'(u_dut.u_wbuf.b_valid_q)) begin
+        if (32'(u_dut.u_wbuf.u_table.pend_order_q[0][e]) >= 32'(aw_count_q) + 32'(u_dut.u_wbuf.b_valid_q)) begin
           order_bad = 1'b1;
-        end else if (u_dut.u_wbuf.pend_order_q[0][e] != '0 || !u_dut.u_wbuf.b_valid_q) begin
-          if (aw_watch_q[u_dut.u_wbuf.pend_order_q[0][e][0] ^ u_dut.u_wbuf.b_valid_q]
+        end else if (u_dut.u_wbuf.u_table.pend_order_q[0][e] != '0 || !u_dut.u_wbuf.b_valid_q) begin
+          if (aw_watch_q[u_dut.u_wbuf.u_table.pend_order_q[0][e][0] ^ u_dut.u_wbuf.b_valid_q]
               != pend_is_watch[e]) begin
             order_bad = 1'b1;
           end
@@ -356,7 +356,7 @@ module svl2_fv_mem (
       end
     end
     if (pend_valid == 2'b11 && pend_issued == 2'b11
-        && u_dut.u_wbuf.pend_order_q[0][0] == u_dut.u_wbuf.pend_order_q[0][1]) begin
+        && u_dut.u_wbuf.u_table.pend_order_q[0][0] == u_dut.u_wbuf.u_table.pend_order_q[0][1]) begin
       order_bad = 1'b1;
     end
     if ((aw_watch_q >> aw_count_q) != '0) order_bad = 1'b1;
@@ -372,12 +372,12 @@ module svl2_fv_mem (
   buffer_matches_a :
   assert property (@(posedge clk_i) !rst_ni || (buf_busy_q == (u_dut.u_wbuf.buf_state_q[0][0] == 2'd1)
       && (!buf_busy_q || (pend_valid[u_dut.u_wbuf.buf_entry_q[0][0]]
-          && u_dut.u_wbuf.pend_line_q[0][u_dut.u_wbuf.buf_entry_q[0][0]] == buf_line_q))));
+          && u_dut.u_wbuf.u_table.pend_line_q[0][u_dut.u_wbuf.buf_entry_q[0][0]] == buf_line_q))));
   aw_register_matches_a :
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_wbuf.aw_valid_q
       || (pend_valid[u_dut.u_wbuf.aw_entry_q] && !pend_issued[u_dut.u_wbuf.aw_entry_q]
           && u_dut.u_wbuf.aw_bank_q == '0 && u_dut.u_wbuf.aw_wbuf_q == '0
-          && u_dut.u_wbuf.aw_line_q == u_dut.u_wbuf.pend_line_q[0][u_dut.u_wbuf.aw_entry_q]));
+          && u_dut.u_wbuf.aw_line_q == u_dut.u_wbuf.u_table.pend_line_q[0][u_dut.u_wbuf.aw_entry_q]));
 
   // the buffer owns a live entry that is not yet in the address register or sent
   logic buf_waiting;
@@ -408,7 +408,7 @@ module svl2_fv_mem (
       && (u_dut.u_wbuf.aw_valid_q ? u_dut.u_wbuf.aw_entry_q == buf_entry
                                   : pend_issued[buf_entry])
       && !(pend_valid == 2'b11 && pend_issued == 2'b11
-           && u_dut.u_wbuf.pend_order_q[0][buf_entry] == '0)));
+           && u_dut.u_wbuf.u_table.pend_order_q[0][buf_entry] == '0)));
   data_count_matches_a :
   assert property (@(posedge clk_i) !rst_ni
       || w_count_q + 2'(u_dut.u_wbuf.b_valid_q) == data_done_count);
@@ -419,10 +419,10 @@ module svl2_fv_mem (
   logic w_last;
   logic w_beat;
   logic w_state_ok;
-  assign wq_count = u_dut.u_wbuf.u_wq.count_q;
-  assign w_valid  = u_dut.u_wbuf.w_valid_q;
-  assign w_last   = u_dut.u_wbuf.w_last_q;
-  assign w_beat   = u_dut.u_wbuf.w_beat_q;
+  assign wq_count = u_dut.u_wbuf.u_data.u_wq.count_q;
+  assign w_valid  = u_dut.u_wbuf.u_data.w_valid_q;
+  assign w_last   = u_dut.u_wbuf.u_data.w_last_q;
+  assign w_beat   = u_dut.u_wbuf.u_data.w_beat_q;
   always_comb begin
     if (buf_sending) begin
       w_state_ok = (wq_count == 2'd1 && !w_valid && !w_beat)
@@ -431,11 +431,11 @@ module svl2_fv_mem (
     end else begin
       w_state_ok = wq_count == 2'd0 && !w_valid && !w_beat;
     end
-    if (wq_count != '0 && u_dut.u_wbuf.u_wq.storage_q[u_dut.u_wbuf.u_wq.rd_ptr_q] != '0) begin
+    if (wq_count != '0 && u_dut.u_wbuf.u_data.u_wq.storage_q[u_dut.u_wbuf.u_data.u_wq.rd_ptr_q] != '0) begin
       w_state_ok = 1'b0;
     end
-    if (w_valid && u_dut.u_wbuf.w_ref_q != '0) w_state_ok = 1'b0;
-    if (u_dut.u_wbuf.u_wq.wr_ptr_q != (u_dut.u_wbuf.u_wq.rd_ptr_q ^ wq_count[0])) begin
+    if (w_valid && u_dut.u_wbuf.u_data.w_ref_q != '0) w_state_ok = 1'b0;
+    if (u_dut.u_wbuf.u_data.u_wq.wr_ptr_q != (u_dut.u_wbuf.u_data.u_wq.rd_ptr_q ^ wq_count[0])) begin
       w_state_ok = 1'b0;
     end
   end
@@ -448,12 +448,12 @@ module svl2_fv_mem (
     same_line_bad = 1'b0;
     for (int unsigned e = 0; e < Outstanding; e++) begin
       if (pend_valid[e]) begin
-        if (u_dut.u_wbuf.pend_older_q[0][e][e]) same_line_bad = 1'b1;
-        if (u_dut.u_wbuf.pend_older_q[0][e][1-e] && !(pend_valid[1-e]
-            && u_dut.u_wbuf.pend_line_q[0][e] == u_dut.u_wbuf.pend_line_q[0][1-e])) begin
+        if (u_dut.u_wbuf.u_table.pend_older_q[0][e][e]) same_line_bad = 1'b1;
+        if (u_dut.u_wbuf.u_table.pend_older_q[0][e][1-e] && !(pend_valid[1-e]
+            && u_dut.u_wbuf.u_table.pend_line_q[0][e] == u_dut.u_wbuf.u_table.pend_line_q[0][1-e])) begin
           same_line_bad = 1'b1;
         end
-        if (u_dut.u_wbuf.pend_older_q[0][e] != '0 && (pend_issued[e]
+        if (u_dut.u_wbuf.u_table.pend_older_q[0][e] != '0 && (pend_issued[e]
             || (u_dut.u_wbuf.aw_valid_q && u_dut.u_wbuf.aw_entry_q == 1'(e))
             || (buf_sending && buf_entry == 1'(e)))) begin
           same_line_bad = 1'b1;
@@ -461,8 +461,8 @@ module svl2_fv_mem (
       end
     end
     if (pend_valid == 2'b11
-        && u_dut.u_wbuf.pend_line_q[0][0] == u_dut.u_wbuf.pend_line_q[0][1]
-        && u_dut.u_wbuf.pend_older_q[0][0][1] == u_dut.u_wbuf.pend_older_q[0][1][0]) begin
+        && u_dut.u_wbuf.u_table.pend_line_q[0][0] == u_dut.u_wbuf.u_table.pend_line_q[0][1]
+        && u_dut.u_wbuf.u_table.pend_older_q[0][0][1] == u_dut.u_wbuf.u_table.pend_older_q[0][1][0]) begin
       same_line_bad = 1'b1;
     end
   end
@@ -480,7 +480,7 @@ module svl2_fv_mem (
                         || (u_dut.u_rd.ar_valid_q && u_dut.u_rd.ar_id_q[0] == 1'(m)
                             && u_dut.u_rd.ar_line_q == rd_busy_line_q[m]));
         for (int unsigned e = 0; e < Outstanding; e++) begin
-          if (pend_valid[e] && u_dut.u_wbuf.pend_line_q[0][e] == rd_busy_line_q[m]) begin
+          if (pend_valid[e] && u_dut.u_wbuf.u_table.pend_line_q[0][e] == rd_busy_line_q[m]) begin
             read_bad[m] = 1'b1;
           end
         end

@@ -11,6 +11,8 @@ rtl/svl2_io_read.sv
 rtl/svl2_io_write.sv
 rtl/svl2_mem.sv
 rtl/svl2_mem_rd.sv
+rtl/svl2_mem_wbuf_table.sv
+rtl/svl2_mem_wbuf_data.sv
 rtl/svl2_mem_wbuf.sv
 rtl/svl2_mshr_pick.sv
 rtl/svl2_mshr_victim.sv

@@ -1,6 +1,7 @@
 UNIT_MEM_DIR := $(BUILD)/unit/mem
 UNIT_MEM_RTL := rtl/svl2_pkg.sv rtl/svl2_fifo.sv rtl/svl2_rr_arb.sv rtl/svl2_mem_rd.sv \
-  rtl/svl2_sram_1r1w.sv rtl/svl2_mem_wbuf.sv rtl/svl2_mem.sv
+  rtl/svl2_sram_1r1w.sv rtl/svl2_mem_wbuf_table.sv rtl/svl2_mem_wbuf_data.sv \
+  rtl/svl2_mem_wbuf.sv rtl/svl2_mem.sv
 UNIT_MEM_SEEDS ?= 1 2 3
 UNIT_MEM_CYCLES ?= 20000
 # the pnr sizes match the small build here; add pnr:2 to run them too
