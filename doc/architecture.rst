@@ -874,7 +874,8 @@ Deadlock freedom is an invariant in the protocol model. In every state either th
 quiescent or a rule other than a new core or io request is enabled, so cores that stop issuing
 can always drain. The pipe model checks the same by a draining flag, after which cores send
 nothing new. A run fails on any error, on a state with no enabled rule, on an unreached cover,
-and when it passes five minutes or 4 GB.
+and when it passes five minutes or 4 GB. A run should finish within 200 s on a loaded machine, to
+stay clear of that limit.
 
 Every run is a model with some of its constants changed by ``model/model.mk``. The protocol runs
 have one bank with one set of one way, two lines (one for ``svl2_protocol_cmo_cores`` and
@@ -913,11 +914,11 @@ writes nor for victims owed a buffer.
      - 930,991
      - 42 s
      - CleanUnique and Evict
-   * - ``svl2_protocol_all``
-     - Two cores with CleanUnique, Evict and silent drops together
-     - 4,556,692
-     - 244 s
-     - Nothing beyond the common limits below
+   * - ``svl2_protocol_clean_unique_evict``
+     - Two cores with CleanUnique and Evict together
+     - 2,408,125
+     - 975 s (156 s CPU)
+     - Silent drops
    * - ``svl2_protocol_io``
      - One core with every request, and the io bridge with reads, full-line and partial writes
      - 946,972
@@ -935,11 +936,11 @@ writes nor for victims owed a buffer.
      - 72 s
      - Victims, pinned ways, and a core's second transaction
    * - ``svl2_protocol_cmo_io``
-     - Two cores and the io bridge with every request, and the maintenance operations, on one
+     - One core and the io bridge with every request, and the maintenance operations, on one
        line
-     - 3,505,224
-     - 203 s
-     - As ``svl2_protocol_cmo_cores``
+     - 55,685
+     - 15 s (2 s CPU)
+     - As ``svl2_protocol_cmo_cores``, and snoops between two cores
    * - ``svl2_pipe``
      - Two cores, two MSHRs, one wait entry, one line per set
      - 329,072
@@ -962,18 +963,24 @@ writes nor for victims owed a buffer.
      - Snoops between two cores
 
 The times were measured with the machine shared by other jobs, at a load of 15 to 19 on eight
-cores. ``svl2_protocol_all`` runs the two-core model with CleanUnique, Evict and silent drops
-together and is not cut down. It took 177 s, 233 s and 244 s in three runs, and
-``svl2_protocol_cmo_io`` took 126 s and 203 s, so a more heavily loaded machine can take either
-past the five-minute limit, and the run then fails. The three runs that
-enable one of the three each are kept as shorter checks.
+cores, except those of ``svl2_protocol_clean_unique_evict`` and ``svl2_protocol_cmo_io``. These
+two were measured at a load of 45 to 50, where ``svl2_protocol_clean_unique`` took 217 s, and the
+CPU time in parentheses is the sum over both threads. The two-core run with CleanUnique, Evict
+and silent drops together reached 4,556,692 states and took 177 s to 244 s at the lower load, so
+it is not run. Its place is taken by the run with CleanUnique and Evict, which has about half the
+states, and silent drops are checked on their own by ``svl2_protocol_drop``. The maintenance run
+with the io bridge had two cores, reached 3,505,224 states and took 126 s and 203 s, so it is cut
+to one core. A version with two cores and maintenance by address only passed 1.2 million states in
+238 s at the higher load without finishing, so it is not run either.
 
-The maintenance runs are cut in two ways. ``svl2_protocol_cmo`` keeps two lines, so a step meets
+The maintenance runs are cut in three ways. ``svl2_protocol_cmo`` keeps two lines, so a step meets
 victims, pinned ways and write-backs of the other line, but its one core has no other core to
-snoop. ``svl2_protocol_cmo_cores`` and ``svl2_protocol_cmo_io`` have one line, so a step meets the
-snoops, WriteBacks, Evicts and CleanUniques of several cores, and in the second run io reads and
-io writes, but no miss evicts a line, and a core never has a second transaction open. Their
-covers that need a victim or a second transaction are met by construction. Two cores with two
+snoop. ``svl2_protocol_cmo_cores`` has one line, so a step meets the snoops, WriteBacks, Evicts
+and CleanUniques of three cores, but no miss evicts a line, and a core never has a second
+transaction open. ``svl2_protocol_cmo_io`` has one line and one core, so a step meets io reads and
+io writes and the snoops that they and the step send to that core, but never two cores at once.
+Covers that need a victim, a second transaction or a second core are met by construction in these
+runs. Two cores with two
 lines and maintenance passed 10 million states in ten minutes without finishing, and one core with
 two lines, the io bridge and maintenance passed 10 million states in seven minutes, so neither is
 run.

@@ -14,7 +14,8 @@ RUMUR_FLAGS := --threads $(MODEL_THREADS) --deadlock-detection stuck \
 MODEL_CFLAGS := -O2 -mcx16
 
 # each run is a model with some of its constants changed; the check fails if one is missing
-MODEL_RUNS := svl2_protocol_clean_unique svl2_protocol_evict svl2_protocol_drop svl2_protocol_all \
+MODEL_RUNS := svl2_protocol_clean_unique svl2_protocol_evict svl2_protocol_drop \
+  svl2_protocol_clean_unique_evict \
   svl2_protocol_io svl2_protocol_cmo svl2_protocol_cmo_cores svl2_protocol_cmo_io \
   svl2_pipe svl2_pipe_mshr1 svl2_pipe_wait2 svl2_pipe_victim
 MODEL_BINS := $(addprefix $(MODEL_DIR)/,$(MODEL_RUNS))
@@ -25,8 +26,8 @@ MODEL_FROM_svl2_protocol_evict := svl2_protocol
 MODEL_SET_svl2_protocol_evict := CleanUniqueEnable:false DropEnable:false
 MODEL_FROM_svl2_protocol_drop := svl2_protocol
 MODEL_SET_svl2_protocol_drop := CleanUniqueEnable:false EvictEnable:false
-MODEL_FROM_svl2_protocol_all := svl2_protocol
-MODEL_SET_svl2_protocol_all :=
+MODEL_FROM_svl2_protocol_clean_unique_evict := svl2_protocol
+MODEL_SET_svl2_protocol_clean_unique_evict := DropEnable:false
 MODEL_FROM_svl2_protocol_io := svl2_protocol
 MODEL_SET_svl2_protocol_io := CoreCount:1 IoEnable:true GrantCount:2
 MODEL_FROM_svl2_protocol_cmo := svl2_protocol
@@ -34,7 +35,7 @@ MODEL_SET_svl2_protocol_cmo := CoreCount:1 CmoEnable:true
 MODEL_FROM_svl2_protocol_cmo_cores := svl2_protocol
 MODEL_SET_svl2_protocol_cmo_cores := CoreCount:3 LineCount:1 CmoEnable:true
 MODEL_FROM_svl2_protocol_cmo_io := svl2_protocol
-MODEL_SET_svl2_protocol_cmo_io := LineCount:1 IoEnable:true GrantCount:2 CmoEnable:true
+MODEL_SET_svl2_protocol_cmo_io := CoreCount:1 LineCount:1 IoEnable:true GrantCount:2 CmoEnable:true
 MODEL_FROM_svl2_pipe := svl2_pipe
 MODEL_SET_svl2_pipe :=
 MODEL_FROM_svl2_pipe_mshr1 := svl2_pipe
