@@ -27,6 +27,9 @@ import time
 REPO = pathlib.Path(__file__).resolve().parents[2]
 EQUIV = pathlib.Path(__file__).resolve().parent / "equiv"
 
+sys.path.insert(0, str(REPO / "dv"))
+from run_tests import COVERAGE_FLAGS  # noqa: E402
+
 
 def read_table(path):
     rows = []
@@ -105,13 +108,16 @@ def builds(row, work, log):
 
 
 def run_test(test, work, log, timeout, jobs):
+    # built with the coverage flags of the ci test builds, so that ccache serves every file the
+    # fault leaves unchanged; the coverage data is written and never read
     if test.startswith("make:"):
-        cmd = ["make", *test[len("make:"):].split(), "BUILD=build", f"JOBS={jobs}"]
+        cmd = ["make", *test[len("make:"):].split(), "BUILD=build", f"JOBS={jobs}", "COVERAGE=1",
+               f"VERILATOR=verilator {' '.join(COVERAGE_FLAGS)}"]
     else:
         # top:a,b runs the top-level tests a and b on one build
         names = test.split(":", 1)[1].replace(",", "|")
         cmd = [sys.executable, "dv/run_tests.py", "--build", "build/dv", "--filter", f"^({names})$",
-               "--jobs", str(jobs)]
+               "--jobs", str(jobs), "--coverage"]
     log.flush()
     start = log.tell()
     try:

@@ -20,6 +20,24 @@ waived.
 | timeout | the test ran past `--timeout` | no |
 | gone | the row's text is no longer in its file | no |
 
+## Builds
+
+A row's test is built the way `make ci` builds its tests, with Verilator's line and cover-point
+coverage (`--coverage-line --coverage-user`), and the coverage data of the row's run is never
+read. The compiler cache then holds the objects of the CI test builds for every generated file
+that the row leaves unchanged, so a row compiles only the files that hold the changed module.
+Coverage counters change nothing that a test checks, and a row is still killed only by its test
+failing.
+
+| rows | built | time of each row | compilations found in the cache |
+|---|---|---|---|
+| M07, M08 (`unit-mem`, CfgSmall) | without coverage | 732 s, 401 s | 17 of 34 |
+| M07, M08 (`unit-mem`, CfgSmall) | with coverage | 330 s, 201 s | 37 of 42 |
+
+Both runs used `--jobs 1 --test-jobs 2` and started from a copy of the same compiler cache, which
+held only the coverage build of the memory unit test, as `make ci` leaves it. The machine was
+shared, at a load of about 48 on eight cores. A row's time includes the lint of its copy.
+
 ## Draws
 
 Rows are drawn by `draw.py` and never chosen or edited by hand. A draw keeps the rows already in
