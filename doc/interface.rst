@@ -1618,8 +1618,10 @@ APB
 
 The register file is an APB slave with the signals of the table above and no PSTRB or PPROT.
 A transfer has a setup phase with PSEL high and PENABLE low, then an access phase with both
-high. A write takes effect at the end of its access phase, and read data is valid in the access
-phase. Wait states, error responses and the offsets are given with the register map.
+high. A write takes effect at the end of its access phase, and read data is valid in the cycle
+with PREADY high that ends the access phase. A read returns the register as it was in the first
+cycle of its access phase. Wait states, error responses and the offsets are given with the
+register map.
 
 .. include:: registers.rst
 

@@ -2,9 +2,12 @@ Register map
 ------------
 
 The register file is a 32-bit APB slave on ``clk_i``. ``PREADY`` is low while ``rst_ni`` is
-asserted and in the first cycle after its release. A write to a PART_MSHR register then
-completes in its second access phase, after one wait state in which the sum of minimums is
-checked, and every other access completes in its first access phase. Offsets are byte offsets from the
+asserted and in the first cycle after its release. After that, every read and every write to
+a PART_MSHR register has exactly one wait state and completes in the second cycle of its access
+phase. A read registers its data and error in the wait state, and a PART_MSHR write checks the
+sum of minimums in it. Every other write completes in the first cycle of its access phase.
+``PRDATA`` and ``PSLVERR`` of a read are driven from flops, and both are zero in every cycle
+except the one that completes a read or a refused write. Offsets are byte offsets from the
 block's APB base, and every register is word aligned. An access to an offset that is not in the
 table, a write to a read-only register and a write with a refused value complete with
 ``PSLVERR`` high and change nothing. Reserved bits read as zero and ignore writes. APB is

@@ -150,8 +150,24 @@ module svl2_csr
       apb_paddr_i, AddrPartMshr, NumParts
   );
 
+  // a read waits one cycle, in which its data and error are registered
+  logic read_phase;
+  logic read_waited_q;
+  logic read_capture;
+
+  assign read_phase   = apb_psel_i && apb_penable_i && !apb_pwrite_i;
+  assign read_capture = read_phase && ready_q && !read_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_waited_q <= 1'b0;
+    end else begin
+      read_waited_q <= read_capture;
+    end
+  end
+
   // apb decode
-  assign apb_pready_o = ready_q && !(mshr_write && !mshr_checked_q);
+  assign apb_pready_o = ready_q && !(mshr_write && !mshr_checked_q) && !read_capture;
   assign access = apb_psel_i && apb_penable_i && apb_pready_o;
   assign wr_access = access && apb_pwrite_i;
   assign rd_access = access && !apb_pwrite_i;
@@ -301,8 +317,22 @@ module svl2_csr
     endcase
   end
 
-  assign apb_prdata_o = rd_access ? rd_data : '0;
-  assign apb_pslverr_o = (rd_access && !rd_ok) || (wr_access && !wr_ok);
+  // read data and error are zero outside the cycle that ends the read
+  logic [31:0] rd_data_q;
+  logic        rd_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_q <= '0;
+      rd_err_q  <= 1'b0;
+    end else begin
+      rd_data_q <= read_capture ? rd_data : '0;
+      rd_err_q  <= read_capture && !rd_ok;
+    end
+  end
+
+  assign apb_prdata_o = rd_data_q;
+  assign apb_pslverr_o = rd_err_q || (wr_access && !wr_ok);
   assign failed_wr_clear_o = wr_access && (apb_paddr_i == AddrFailedWrClear) && apb_pwdata_i[0];
   assign part_mshr_wr_o = wr_access && wr_ok && in_block(apb_paddr_i, AddrPartMshr, NumParts);
 
@@ -547,7 +577,15 @@ module svl2_csr
   pready_after_reset_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
-  ) && !(mshr_write && !mshr_checked_q) |-> apb_pready_o);
+  ) && !(mshr_write && !mshr_checked_q) && !read_capture |-> apb_pready_o);
+  read_one_wait_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_capture |-> !apb_pready_o ##1 read_phase && apb_pready_o);
+  read_ends_after_wait_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_access |-> read_waited_q);
+  read_outputs_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rd_access |-> (apb_prdata_o == '0) && (apb_pslverr_o == (wr_access && !wr_ok)));
   mshr_write_one_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mshr_write && !apb_pready_o |=> mshr_write && apb_pready_o);

@@ -19,6 +19,8 @@ module tb_csr
   localparam logic [11:0] AddrCmoAddrLo = 12'h034;
   localparam logic [11:0] AddrCmoAddrHi = 12'h038;
   localparam logic [11:0] AddrPortWeight = 12'h060;
+  localparam logic [11:0] AddrPartMshr = 12'h120;
+  localparam logic [11:0] AddrUnmapped = 12'h0fc;
   localparam logic [31:0] IdValue = 32'h5356_4c32;
 
   // clock and reset
@@ -178,10 +180,14 @@ module tb_csr
     apb_pwdata = '0;
   endtask
 
-  // apb master, sampling pready in the access phase before the edge that ends it
+  // apb master, sampling pready in the access phase before the edge that ends it. A read has
+  // one wait state, a PART_MSHR write one and every other write none, and PRDATA and PSLVERR
+  // stay low until PREADY.
   task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata, output bit slverr);
     int waits = 0;
+    int expected_waits;
+    expected_waits = (!write || (addr >= AddrPartMshr && addr < AddrPartMshr + 12'h20)) ? 1 : 0;
     @(negedge clk);
     apb_psel = 1'b1;
     apb_penable = 1'b0;
@@ -192,6 +198,8 @@ module tb_csr
     apb_penable = 1'b1;
     #1;
     while (!apb_pready) begin
+      check(apb_prdata == '0 && !apb_pslverr, $sformatf(
+            "access to %h: PRDATA %h PSLVERR %0d before PREADY", addr, apb_prdata, apb_pslverr));
       waits++;
       if (waits > 8) begin
         fail($sformatf("access to %h: no PREADY in 8 cycles", addr));
@@ -202,6 +210,13 @@ module tb_csr
     end
     rdata  = apb_prdata;
     slverr = apb_pslverr;
+    check(waits == expected_waits, $sformatf(
+          "%s of %h: %0d wait states, expected %0d",
+          write ? "write" : "read",
+          addr,
+          waits,
+          expected_waits
+          ));
     @(negedge clk);
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -410,6 +425,17 @@ module tb_csr
     repeat (2) @(negedge clk);
 
     apb_expect(AddrId, IdValue);
+    begin
+      logic [31:0] rdata;
+      bit slverr;
+      logic [31:0] limits;
+      limits = {16'b0, 8'(Cfg.mshrs), 8'd0};
+      apb_access(0, AddrUnmapped, '0, rdata, slverr);
+      check(slverr && rdata == '0, $sformatf(
+            "read of unmapped %h: %h PSLVERR %0d, expected 0 and 1", AddrUnmapped, rdata, slverr));
+      apb_write(AddrPartMshr + 12'h4, limits);
+      apb_expect(AddrPartMshr + 12'h4, limits, 32'h0000_ffff);
+    end
     check_registers();
     test_first_error();
 
