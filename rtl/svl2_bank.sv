@@ -156,6 +156,13 @@ module svl2_bank
   svl2_line_t snp_data;
 
   // tag pipe and data unit
+  logic ram_valid;
+  logic ram_write;
+  logic [SetBits-1:0] ram_set;
+  logic [WayBits-1:0] ram_way;
+  svl2_line_t ram_wdata;
+  logic scrub_check;
+  logic scrub_cancel;
   logic data_cmd_valid;
   svl2_data_cmd_t data_cmd;
   logic scrub_valid;
@@ -254,6 +261,11 @@ module svl2_bank
       .grant_wr_core_o   (grant_wr_core),
       .grant_wr_entry_o  (grant_wr_entry),
       .grant_wr_line_o   (grant_wr_line),
+      .ram_valid_o       (ram_valid),
+      .ram_write_o       (ram_write),
+      .ram_set_o         (ram_set),
+      .ram_way_o         (ram_way),
+      .ram_wdata_o       (ram_wdata),
       .data_cmd_valid_o  (data_cmd_valid),
       .data_cmd_o        (data_cmd),
       .scrub_valid_i     (scrub_valid),
@@ -261,6 +273,8 @@ module svl2_bank
       .scrub_way_i       (scrub_way),
       .scrub_line_i      (scrub_line),
       .scrub_ready_o     (scrub_ready),
+      .scrub_check_o     (scrub_check),
+      .scrub_cancel_i    (scrub_cancel),
       .part_ways_i       (part_ways),
       .part_occ_o        (part_occ),
       .miss_valid_o      (miss_valid_o),
@@ -476,6 +490,11 @@ module svl2_bank
   ) u_data (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .ram_valid_i      (ram_valid),
+      .ram_write_i      (ram_write),
+      .ram_set_i        (ram_set),
+      .ram_way_i        (ram_way),
+      .ram_wdata_i      (ram_wdata),
       .cmd_valid_i      (data_cmd_valid),
       .cmd_i            (data_cmd),
       .rsp_valid_o      (rsp_valid_o),
@@ -490,6 +509,8 @@ module svl2_bank
       .scrub_set_o      (scrub_set),
       .scrub_way_o      (scrub_way),
       .scrub_line_o     (scrub_line),
+      .scrub_check_i    (scrub_check),
+      .scrub_cancel_o   (scrub_cancel),
       .corr_err_o       (corr_err_o),
       .scrub_drop_o     (scrub_drop_o),
       .err_valid_o      (err_valid_o),

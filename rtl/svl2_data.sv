@@ -8,6 +8,13 @@ module svl2_data #(
     input logic clk_i,
     input logic rst_ni,
 
+    // ram command from tag pipe s3, registered into the ram pins
+    input logic                               ram_valid_i,
+    input logic                               ram_write_i,
+    input logic                 [SetBits-1:0] ram_set_i,
+    input logic                 [WayBits-1:0] ram_way_i,
+    input svl2_pkg::svl2_line_t               ram_wdata_i,
+
     // command from tag pipe s4
     input logic      cmd_valid_i,
     input data_cmd_t cmd_i,
@@ -29,6 +36,8 @@ module svl2_data #(
     output logic                 [SetBits-1:0] scrub_set_o,
     output logic                 [WayBits-1:0] scrub_way_o,
     output svl2_pkg::svl2_line_t               scrub_line_o,
+    input  logic                               scrub_check_i,
+    output logic                               scrub_cancel_o,
 
     // error events and counter pulses
     output logic                 corr_err_o,
@@ -73,15 +82,36 @@ module svl2_data #(
     svl2_line_t line;
   } scrub_entry_t;
 
-  // s4 command decode
-  logic      cmd_read;
-  logic      cmd_write;
-  location_t cmd_location;
+  // s4 copy of the ram command, for the logic beside the pins
+  logic                    ram_read_q;
+  logic                    ram_write_q;
+  logic      [SetBits-1:0] ram_set_q;
+  logic      [WayBits-1:0] ram_way_q;
+  logic                    cmd_read;
+  logic                    cmd_write;
+  location_t               cmd_location;
 
-  assign cmd_read = cmd_valid_i && (cmd_i.kind == DATA_READ);
-  assign cmd_write = cmd_valid_i && ((cmd_i.kind == DATA_WRITE) || (cmd_i.kind == DATA_WRITE_FWD));
-  assign cmd_location.set = cmd_i.set[SetBits-1:0];
-  assign cmd_location.way = cmd_i.way[WayBits-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_read_q  <= 1'b0;
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_read_q  <= ram_valid_i && !ram_write_i;
+      ram_write_q <= ram_valid_i && ram_write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_valid_i) begin
+      ram_set_q <= ram_set_i;
+      ram_way_q <= ram_way_i;
+    end
+  end
+
+  assign cmd_read = ram_read_q;
+  assign cmd_write = ram_write_q;
+  assign cmd_location.set = ram_set_q;
+  assign cmd_location.way = ram_way_q;
   assign cmd_location.line = cmd_i.line;
 
   // every data write cancels the scrub of its set and way, queued or in flight
@@ -98,8 +128,8 @@ module svl2_data #(
 
   for (genvar word = 0; word < WordsPerLine; word++) begin : gen_encode
     svl2_secded_enc u_enc (
-        .data_i  (cmd_i.wdata.data[word*SecdedDataBits+:SecdedDataBits]),
-        .poison_i(cmd_i.wdata.poison[word]),
+        .data_i  (ram_wdata_i.data[word*SecdedDataBits+:SecdedDataBits]),
+        .poison_i(ram_wdata_i.poison[word]),
         .check_o (wr_check[word*SecdedCheckBits+:SecdedCheckBits])
     );
   end
@@ -138,20 +168,21 @@ module svl2_data #(
     end
   end
 
-  assign ecc_inject_done_o = cmd_write && ecc_inject_i.arm;
+  assign ecc_inject_done_o = ram_valid_i && ram_write_i && ecc_inject_i.arm;
 
-  assign ram_addr = (LineIdxBits'(cmd_location.set) << WayShift) | LineIdxBits'(cmd_location.way);
+  assign ram_addr = (LineIdxBits'(ram_set_i) << WayShift) | LineIdxBits'(ram_way_i);
 
   svl2_sram_sp #(
-      .Depth(Lines),
-      .Width(CodeBits)
+      .Depth     (Lines),
+      .Width     (CodeBits),
+      .InputFlops(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (cmd_read || cmd_write),
-      .we_i   (cmd_write),
+      .en_i   (ram_valid_i),
+      .we_i   (ram_write_i),
       .addr_i (ram_addr),
-      .wdata_i({wr_check ^ flip_check, cmd_i.wdata.data ^ flip_data}),
+      .wdata_i({wr_check ^ flip_check, ram_wdata_i.data ^ flip_data}),
       .rdata_o(ram_rdata)
   );
 
@@ -349,18 +380,26 @@ module svl2_data #(
   assign err_valid_o  = d2_uncorrectable_q;
   assign err_line_o   = d2_location_q.line;
 
-  // scrub queue, oldest at entry 0; a cancelled or issued entry frees its place at once
+  // scrub queue, oldest at entry 0; a cancelled entry frees its place at once. The head stays
+  // from its choice until its s3 check, and a write to its line in that time cancels it there,
+  // because the tag pipe may choose it while that write is still in s4.
   scrub_entry_t [ScrubDepth-1:0] scrub_entry_q;
   scrub_entry_t [ScrubDepth-1:0] scrub_entry_d;
   logic         [ScrubDepth-1:0] scrub_live_q;
   logic         [ScrubDepth-1:0] scrub_live_d;
   logic         [ScrubDepth-1:0] scrub_keep;
+  logic                          scrub_issued_q;
+  logic                          scrub_cancelled_q;
+  logic                          scrub_head_taken;
+  logic                          scrub_head_written;
   logic                          d2_written;
   logic                          scrub_candidate;
   logic                          scrub_push;
 
   assign d2_written = write_hits(d2_location_q.set, d2_location_q.way);
   assign scrub_candidate = d2_scrub_q && !d2_written;
+  assign scrub_head_written = write_hits(scrub_entry_q[0].set, scrub_entry_q[0].way);
+  assign scrub_head_taken = scrub_issued_q || (scrub_valid_o && scrub_ready_i);
 
   always_comb begin
     int unsigned kept;
@@ -368,7 +407,10 @@ module svl2_data #(
       scrub_keep[entry] = scrub_live_q[entry] &&
           !write_hits(scrub_entry_q[entry].set, scrub_entry_q[entry].way);
     end
-    if (scrub_ready_i) begin
+    if (scrub_head_taken) begin
+      scrub_keep[0] = scrub_live_q[0];
+    end
+    if (scrub_check_i) begin
       scrub_keep[0] = 1'b0;
     end
 
@@ -397,8 +439,17 @@ module svl2_data #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_live_q <= '0;
+      scrub_issued_q <= 1'b0;
+      scrub_cancelled_q <= 1'b0;
     end else begin
       scrub_live_q <= scrub_live_d;
+      if (scrub_check_i) begin
+        scrub_issued_q <= 1'b0;
+        scrub_cancelled_q <= 1'b0;
+      end else if (scrub_head_taken) begin
+        scrub_issued_q <= 1'b1;
+        scrub_cancelled_q <= scrub_cancelled_q || scrub_head_written;
+      end
     end
   end
 
@@ -406,10 +457,11 @@ module svl2_data #(
     scrub_entry_q <= scrub_entry_d;
   end
 
-  assign scrub_valid_o = scrub_live_q[0];
-  assign scrub_set_o   = scrub_entry_q[0].set;
-  assign scrub_way_o   = scrub_entry_q[0].way;
-  assign scrub_line_o  = scrub_entry_q[0].line;
+  assign scrub_valid_o  = scrub_live_q[0] && !scrub_issued_q;
+  assign scrub_set_o    = scrub_entry_q[0].set;
+  assign scrub_way_o    = scrub_entry_q[0].way;
+  assign scrub_line_o   = scrub_entry_q[0].line;
+  assign scrub_cancel_o = scrub_issued_q && (scrub_cancelled_q || scrub_head_written);
 
 `ifndef SYNTHESIS
   rsp_dest_is_core_a :
@@ -438,12 +490,79 @@ module svl2_data #(
   scrub_live_packed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((scrub_live_q + 1'b1) & scrub_live_q) == '0);
-  // the tag pipe holds a scrub back while its set is in s1 to s4
-  logic scrub_head_written;
-  assign scrub_head_written = write_hits(scrub_set_o, scrub_way_o);
-  scrub_issue_not_written_a :
+  scrub_check_issued_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_valid_o && scrub_ready_i |-> !scrub_head_written);
+      scrub_check_i |-> scrub_issued_q && scrub_live_q[0]);
+  scrub_issued_head_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_issued_q && !scrub_check_i |=> scrub_issued_q && scrub_live_q[0] &&
+      $stable(
+      scrub_entry_q[0].set
+  ) && $stable(
+      scrub_entry_q[0].way
+  ));
+
+  // ram pins against the s4 command: one data slot per cycle, in the order of s4
+  ram_matches_s4_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cmd_read == (cmd_valid_i && cmd_i.kind == DATA_READ)) &&
+      (cmd_write == (cmd_valid_i && (cmd_i.kind == DATA_WRITE || cmd_i.kind == DATA_WRITE_FWD))));
+  ram_location_matches_s4_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_read || cmd_write |-> (cmd_location.set == cmd_i.set[SetBits-1:0]) &&
+      (cmd_location.way == cmd_i.way[WayBits-1:0]));
+  ram_wdata_matches_s4_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_write |-> $past(
+      ram_wdata_i
+  ) == cmd_i.wdata);
+
+  // no scrub writes a line that was written after the read that gave the scrub its data;
+  // the cycle of that read travels with the queue entries
+  longint unsigned cycle_count;
+  longint unsigned line_written_at  [     Lines];
+  longint unsigned d1_read_at;
+  longint unsigned d2_read_at;
+  longint unsigned entry_read_at    [ScrubDepth];
+  longint unsigned scrub_read_at;
+  logic            scrub_writes_q;
+  int unsigned     scrub_line_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_count <= 1;
+      scrub_writes_q <= 1'b0;
+      for (int unsigned index = 0; index < Lines; index++) begin
+        line_written_at[index] <= 0;
+      end
+    end else begin
+      int unsigned kept;
+      cycle_count <= cycle_count + 1;
+      if (cmd_write) begin
+        line_written_at[int'(cmd_location.set)*Cfg.ways+int'(cmd_location.way)] <= cycle_count;
+      end
+      d1_read_at <= cycle_count;
+      d2_read_at <= d1_read_at;
+      kept = 0;
+      for (int unsigned entry = 0; entry < ScrubDepth; entry++) begin
+        if (scrub_keep[entry]) begin
+          entry_read_at[kept] <= entry_read_at[entry];
+          kept++;
+        end
+      end
+      if (scrub_push) begin
+        entry_read_at[kept] <= d2_read_at;
+      end
+      scrub_writes_q <= scrub_check_i && !scrub_cancel_o;
+      scrub_read_at <= entry_read_at[0];
+      scrub_line_index <= int'(scrub_entry_q[0].set) * Cfg.ways + int'(scrub_entry_q[0].way);
+    end
+  end
+
+  scrub_not_overwritten_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_writes_q && cmd_write |->
+      (int'(cmd_location.set) * Cfg.ways + int'(cmd_location.way) == scrub_line_index) &&
+      (line_written_at[scrub_line_index] < scrub_read_at));
 `endif
 
 endmodule

@@ -68,7 +68,12 @@ module svl2_tagpipe #(
     output logic                      [GrantBits-1:0]                grant_wr_entry_o,
     output svl2_pkg::line_addr_t                                     grant_wr_line_o,
 
-    // data unit
+    // data unit: ram command from s3, the rest of the data command from s4
+    output logic                                   ram_valid_o,
+    output logic                                   ram_write_o,
+    output logic                     [SetBits-1:0] ram_set_o,
+    output logic                     [WayBits-1:0] ram_way_o,
+    output svl2_pkg::svl2_line_t                   ram_wdata_o,
     output logic                                   data_cmd_valid_o,
     output svl2_pkg::svl2_data_cmd_t               data_cmd_o,
     input  logic                                   scrub_valid_i,
@@ -76,6 +81,8 @@ module svl2_tagpipe #(
     input  logic                     [WayBits-1:0] scrub_way_i,
     input  svl2_pkg::svl2_line_t                   scrub_line_i,
     output logic                                   scrub_ready_o,
+    output logic                                   scrub_check_o,
+    input  logic                                   scrub_cancel_i,
 
     // register file and events
     input  logic                 [Cfg.partitions-1:0][Cfg.ways-1:0] part_ways_i,
@@ -455,6 +462,7 @@ module svl2_tagpipe #(
   logic                       s3_upd_excl;
   logic       [Cfg.cores-1:0] s3_upd_pres;
   decision_t                  s3_dec;
+  data_kind_e                 s3_data_kind;
 
   assign lock_line_o = s3_op_q.req.line;
   assign s3_self = core_mask(s3_op_q.is_core, s3_op_q.core);
@@ -529,7 +537,7 @@ module svl2_tagpipe #(
       .rsp_op_o       (s3_dec.rsp_op),
       .rsp_has_data_o (s3_dec.rsp_has_data),
       .grant_o        (s3_dec.grant),
-      .data_kind_o    (s3_dec.data_kind),
+      .data_kind_o    (s3_data_kind),
       .wr_valid_o     (s3_dec.wr_valid),
       .wr_outcome_o   (s3_dec.wr_outcome),
       .wait_valid_o   (s3_dec.wait_valid),
@@ -570,6 +578,10 @@ module svl2_tagpipe #(
     end
     s3_dec.upd_entry = s3_new_entry;
   end
+
+  // s3: a scrub whose line was written after its choice is dropped
+  assign scrub_check_o = s3_valid_q && (s3_op_q.kind == OP_SCRUB);
+  assign s3_dec.data_kind = (scrub_check_o && scrub_cancel_i) ? DATA_NONE : s3_data_kind;
 
   // pipe registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -667,6 +679,11 @@ module svl2_tagpipe #(
   ) u_cmd (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .s3_valid_i        (s3_valid_q),
+      .s3_data_kind_i    (s3_dec.data_kind),
+      .s3_set_i          (s3_op_q.set),
+      .s3_way_i          (s3_way_q),
+      .s3_line_i         (s3_line_q),
       .s4_valid_i        (s4_valid_q),
       .s4_op_i           (s4_op_q),
       .s4_dec_i          (s4_dec_q),
@@ -684,6 +701,11 @@ module svl2_tagpipe #(
       .grant_wr_core_o   (grant_wr_core_o),
       .grant_wr_entry_o  (grant_wr_entry_o),
       .grant_wr_line_o   (grant_wr_line_o),
+      .ram_valid_o       (ram_valid_o),
+      .ram_write_o       (ram_write_o),
+      .ram_set_o         (ram_set_o),
+      .ram_way_o         (ram_way_o),
+      .ram_wdata_o       (ram_wdata_o),
       .data_cmd_valid_o  (data_cmd_valid_o),
       .data_cmd_o        (data_cmd_o),
       .wr_outcome_valid_o(wr_outcome_valid_o),

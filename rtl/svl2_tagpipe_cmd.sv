@@ -4,12 +4,20 @@ module svl2_tagpipe_cmd #(
     parameter type pipe_op_t = logic,
     parameter type decision_t = logic,
     parameter type way_entry_t = logic,
+    localparam int unsigned SetBits = svl2_pkg::idx_bits(Cfg.sets),
     localparam int unsigned WayBits = svl2_pkg::idx_bits(Cfg.ways),
     localparam int unsigned MshrBits = svl2_pkg::idx_bits(Cfg.mshrs),
     localparam int unsigned GrantBits = svl2_pkg::idx_bits(Cfg.grant_entries)
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // s3 data slot, for the ram command
+    input logic                               s3_valid_i,
+    input svl2_pkg::data_kind_e               s3_data_kind_i,
+    input logic                 [SetBits-1:0] s3_set_i,
+    input logic                 [WayBits-1:0] s3_way_i,
+    input svl2_pkg::svl2_line_t               s3_line_i,
 
     // s4 op, its decision and the way it decided on
     input logic                                           s4_valid_i,
@@ -37,9 +45,14 @@ module svl2_tagpipe_cmd #(
     output logic                      [GrantBits-1:0]                grant_wr_entry_o,
     output svl2_pkg::line_addr_t                                     grant_wr_line_o,
 
-    // data unit
-    output logic                     data_cmd_valid_o,
-    output svl2_pkg::svl2_data_cmd_t data_cmd_o,
+    // data unit: the ram command a cycle ahead of the rest of the data command
+    output logic                                   ram_valid_o,
+    output logic                                   ram_write_o,
+    output logic                     [SetBits-1:0] ram_set_o,
+    output logic                     [WayBits-1:0] ram_way_o,
+    output svl2_pkg::svl2_line_t                   ram_wdata_o,
+    output logic                                   data_cmd_valid_o,
+    output svl2_pkg::svl2_data_cmd_t               data_cmd_o,
 
     // write outcomes, maintenance step outcomes and events
     output logic                            wr_outcome_valid_o,
@@ -178,9 +191,17 @@ module svl2_tagpipe_cmd #(
   end
 
   assign grant_wr_valid_o = s4_valid_i && s4_dec_i.grant && s4_op_i.is_core;
-  assign grant_wr_core_o  = s4_op_i.core;
+  assign grant_wr_core_o = s4_op_i.core;
   assign grant_wr_entry_o = s4_grant_entry;
-  assign grant_wr_line_o  = s4_op_i.req.line;
+  assign grant_wr_line_o = s4_op_i.req.line;
+
+  // ram command from s3, so that the data unit registers it into the ram pins at the edge into
+  // s4 and the ram still works at the end of s4
+  assign ram_valid_o = s3_valid_i && (s3_data_kind_i != DATA_NONE);
+  assign ram_write_o = (s3_data_kind_i == DATA_WRITE) || (s3_data_kind_i == DATA_WRITE_FWD);
+  assign ram_set_o = s3_set_i;
+  assign ram_way_o = s3_way_i;
+  assign ram_wdata_o = s3_line_i;
 
   // data command
   always_comb begin
@@ -234,6 +255,38 @@ module svl2_tagpipe_cmd #(
   end
 
 `ifndef SYNTHESIS
+  // the data command of s4 is the ram command of s3 a cycle later
+  logic                     ram_valid_a;
+  logic                     ram_write_a;
+  logic       [SetBits-1:0] ram_set_a;
+  logic       [WayBits-1:0] ram_way_a;
+  svl2_line_t               ram_wdata_a;
+  logic                     s4_data_a;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_valid_a <= 1'b0;
+    end else begin
+      ram_valid_a <= ram_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ram_write_a <= ram_write_o;
+    ram_set_a   <= ram_set_o;
+    ram_way_a   <= ram_way_o;
+    ram_wdata_a <= ram_wdata_o;
+  end
+
+  assign s4_data_a = s4_valid_i && (s4_dec_i.data_kind != DATA_NONE);
+
+  ram_cmd_is_s4_cmd_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_valid_a == s4_data_a);
+  ram_cmd_fields_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_data_a |-> (ram_write_a == (s4_dec_i.data_kind != DATA_READ)) &&
+      (ram_set_a == s4_op_i.set) && (ram_way_a == s4_way_i) && (ram_wdata_a == s4_line_i));
+
   logic [Cfg.cores-1:0] s4_self_a;
   always_comb begin
     for (int unsigned c = 0; c < Cfg.cores; c++) begin

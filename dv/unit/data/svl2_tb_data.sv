@@ -12,15 +12,24 @@ module svl2_tb_data;
   localparam int WordBits = 64;
   localparam int CheckBits = 8;
   localparam int CodeBits = LineBits + WordsPerLine * CheckBits;
-  // command in s4 at cycle k: events at k + 2, the response slot at k + 3
+  // ram command in s3 at cycle k - 1, the rest of the command in s4 at cycle k: events at
+  // k + 2, the response slot at k + 3
   localparam int EventLatency = 2;
   localparam int RspLatency = 3;
+  // cycles from the choice of a scrub to its s3, two today and three with early arbitration
+  localparam int MinCheckDelay = 2;
+  localparam int MaxCheckDelay = 3;
 
   typedef logic [CodeBits-1:0] codeword_t;
 
   // dut
   logic                               clk;
   logic                               rst_n = 1'b0;
+  logic                               ram_valid = 1'b0;
+  logic                               ram_write = 1'b0;
+  logic           [      SetBits-1:0] ram_set = '0;
+  logic           [      WayBits-1:0] ram_way = '0;
+  svl2_line_t                         ram_wdata = '0;
   logic                               cmd_valid = 1'b0;
   svl2_data_cmd_t                     cmd = '0;
   logic           [    Cfg.cores-1:0] rsp_valid;
@@ -34,6 +43,8 @@ module svl2_tb_data;
   logic           [      SetBits-1:0] scrub_set;
   logic           [      WayBits-1:0] scrub_way;
   svl2_line_t                         scrub_line;
+  logic                               scrub_check = 1'b0;
+  logic                               scrub_cancel;
   logic                               corr_err;
   logic                               scrub_drop;
   logic                               err_valid;
@@ -47,6 +58,11 @@ module svl2_tb_data;
   ) u_data (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .ram_valid_i  (ram_valid),
+      .ram_write_i  (ram_write),
+      .ram_set_i    (ram_set),
+      .ram_way_i    (ram_way),
+      .ram_wdata_i  (ram_wdata),
       .cmd_valid_i  (cmd_valid),
       .cmd_i        (cmd),
       .rsp_valid_o  (rsp_valid),
@@ -60,6 +76,8 @@ module svl2_tb_data;
       .scrub_set_o  (scrub_set),
       .scrub_way_o  (scrub_way),
       .scrub_line_o (scrub_line),
+      .scrub_check_i(scrub_check),
+      .scrub_cancel_o(scrub_cancel),
       .corr_err_o   (corr_err),
       .scrub_drop_o (scrub_drop),
       .err_valid_o  (err_valid),
@@ -175,17 +193,21 @@ module svl2_tb_data;
     svl2_rsp_msg_t msg;
   } rsp_exp_t;
 
+  // an issued entry was chosen by the tag pipe and is checked in s3 at check_due
   typedef struct {
     int set;
     int way;
     svl2_line_t line;
     logic faithful;
+    logic issued;
+    logic cancelled;
+    int check_due;
   } scrub_exp_t;
 
   event_t events[$];
   rsp_exp_t rsp_expected[Cfg.cores][$];
   scrub_exp_t scrub_model[$];
-  tb_cmd_t forced[$];
+  tb_cmd_t s4_cmd;
   int outstanding[Cfg.cores];
 
   int cycle = 0;
@@ -201,6 +223,9 @@ module svl2_tb_data;
   int count_scrub_dropped = 0;
   int count_scrub_cancel_flight = 0;
   int count_scrub_cancel_queue = 0;
+  int count_scrub_cancel_issued = 0;
+  int count_scrub_cancel_choice = 0;
+  int count_scrub_cancel_check = 0;
   int count_rsp_checked = 0;
   int count_header_only = 0;
   int count_wbuf = 0;
@@ -233,11 +258,30 @@ module svl2_tb_data;
     return (c.kind != DATA_NONE) || c.rsp_valid;
   endfunction
 
-  // one cycle, called at the falling edge where the inputs change
-  task automatic tick(tb_cmd_t c);
+  function automatic logic hits_head(tb_cmd_t c);
+    return is_write(c.kind) && (scrub_model.size() != 0) && scrub_model[0].issued &&
+        (c.set == scrub_model[0].set) && (c.way == scrub_model[0].way);
+  endfunction
+
+  // one cycle, called at the falling edge where the inputs change: ram_cmd goes to the ram
+  // pins, the command of the last call is the s4 command, and check is the s3 check of the
+  // issued scrub
+  task automatic tick(tb_cmd_t ram_cmd, logic check);
     logic handshake;
+    logic cancel_seen;
     svl2_data_cmd_t next;
+    tb_cmd_t c;
     cycle++;
+    c = s4_cmd;
+    s4_cmd = ram_cmd;
+    cancel_seen = scrub_cancel;
+
+    ram_valid = (ram_cmd.kind != DATA_NONE);
+    ram_write = is_write(ram_cmd.kind);
+    ram_set = SetBits'(ram_cmd.set);
+    ram_way = WayBits'(ram_cmd.way);
+    ram_wdata = ram_cmd.wdata;
+    scrub_check = check;
 
     // response slots: presence and order
     for (int core = 0; core < Cfg.cores; core++) begin
@@ -277,7 +321,7 @@ module svl2_tb_data;
     end
 
     // scrub head against the reference queue
-    if (scrub_valid !== (scrub_model.size() != 0)) begin
+    if (scrub_valid !== (scrub_model.size() != 0 && !scrub_model[0].issued)) begin
       fail($sformatf("scrub valid %0d, reference queue holds %0d", scrub_valid, scrub_model.size()
            ));
     end else if (scrub_valid) begin
@@ -293,12 +337,16 @@ module svl2_tb_data;
       end
     end
 
-    // the tag pipe never takes a scrub in the cycle that writes its set
+    // the tag pipe may choose a scrub while a write to its line is in s4
     scrub_ready = ($urandom_range(99) < ready_percent);
-    if (scrub_valid && is_write(c.kind) && c.set == scrub_model[0].set) begin
-      scrub_ready = 1'b0;
-    end
     handshake = scrub_valid && scrub_ready;
+    if (handshake) begin
+      scrub_model[0].issued = 1'b1;
+      scrub_model[0].cancelled = 1'b0;
+      scrub_model[0].check_due = cycle + $urandom_range(MaxCheckDelay, MinCheckDelay);
+      count_scrub_issued++;
+      if (hits_head(c)) count_scrub_cancel_choice++;
+    end
 
     // drive the command and update the reference
     next = '0;
@@ -325,12 +373,17 @@ module svl2_tb_data;
       index = line_index(c.set, c.way);
       golden[index] = c.wdata;
       stored[index] = encode_line(c.wdata);
-      // cancel scrubs queued or in flight for this location
+      // cancel scrubs queued or in flight for this location; the issued head stays until its
+      // check
       for (int i = scrub_model.size() - 1; i >= 0; i--) begin
-        if (scrub_model[i].set == c.set && scrub_model[i].way == c.way &&
-            !(handshake && i == 0)) begin
-          scrub_model.delete(i);
-          count_scrub_cancel_queue++;
+        if (scrub_model[i].set == c.set && scrub_model[i].way == c.way) begin
+          if (scrub_model[i].issued) begin
+            if (!scrub_model[i].cancelled) count_scrub_cancel_issued++;
+            scrub_model[i].cancelled = 1'b1;
+          end else begin
+            scrub_model.delete(i);
+            count_scrub_cancel_queue++;
+          end
         end
       end
       foreach (events[i]) begin
@@ -380,26 +433,28 @@ module svl2_tb_data;
         end
         count_header_only += int'(!c.has_data);
         rsp_expected[c.core].push_back(response);
-        outstanding[c.core]++;
       end
     end
 
-    if (handshake) begin
-      // the scrub pass rewrites the line next
-      tb_cmd_t rewrite;
-      rewrite = idle_cmd();
-      rewrite.kind = DATA_WRITE;
-      rewrite.set = scrub_model[0].set;
-      rewrite.way = scrub_model[0].way;
-      rewrite.wdata = scrub_model[0].line;
-      if (scrub_model[0].faithful && scrub_model[0].line != golden[line_index(
-              rewrite.set, rewrite.way
-          )]) begin
-        fail("scrub line differs from the line last written");
+    // s3 check of the issued scrub, which leaves the queue here; the engine has already sent
+    // the rewrite to the ram pins unless the unit cancelled it
+    if (check) begin
+      if (scrub_model.size() == 0 || !scrub_model[0].issued) begin
+        fail("scrub check without an issued scrub");
+      end else begin
+        if (cancel_seen !== scrub_model[0].cancelled) begin
+          fail($sformatf("scrub cancel %0d, expected %0d", cancel_seen, scrub_model[0].cancelled));
+        end
+        if (!scrub_model[0].cancelled && scrub_model[0].faithful &&
+            scrub_model[0].line != golden[line_index(scrub_model[0].set, scrub_model[0].way)])
+        begin
+          fail("scrub line differs from the line last written");
+        end
+        count_scrub_cancel_check += int'(scrub_model[0].cancelled);
+        void'(scrub_model.pop_front());
       end
-      forced.push_back(rewrite);
-      void'(scrub_model.pop_front());
-      count_scrub_issued++;
+    end else if (cancel_seen && (scrub_model.size() == 0 || !scrub_model[0].issued)) begin
+      fail("scrub cancel without an issued scrub");
     end
 
     // outputs of the command two cycles back
@@ -427,6 +482,9 @@ module svl2_tb_data;
           entry.way = due.way;
           entry.line = due.line;
           entry.faithful = due.faithful;
+          entry.issued = 1'b0;
+          entry.cancelled = 1'b0;
+          entry.check_due = 0;
           scrub_model.push_back(entry);
           if (scrub_drop) fail("scrub dropped with room in the queue");
         end else begin
@@ -447,8 +505,9 @@ module svl2_tb_data;
     return !c.rsp_valid || (outstanding[c.core] < Cfg.rsp_slots);
   endfunction
 
-  // the engine drives one command per cycle: scrub rewrites first, then the test's commands
-  // once their core has a response slot
+  // the engine drives one command per cycle: the s3 slot of an issued scrub first, which
+  // rewrites the line unless the unit cancels it, as the tag pipe does, then the test's
+  // commands once their core has a response slot
   tb_cmd_t requested[$];
   logic reset_request;
   event ticked;
@@ -461,14 +520,24 @@ module svl2_tb_data;
     end
     if (rst_n) begin
       tb_cmd_t c;
-      if (forced.size() != 0) begin
-        c = forced.pop_front();
+      logic check;
+      check = (scrub_model.size() != 0) && scrub_model[0].issued &&
+          (scrub_model[0].check_due == cycle + 1);
+      if (check) begin
+        c = idle_cmd();
+        if (!scrub_cancel) begin
+          c.kind = DATA_WRITE;
+          c.set = scrub_model[0].set;
+          c.way = scrub_model[0].way;
+          c.wdata = scrub_model[0].line;
+        end
       end else if (requested.size() != 0 && slot_free(requested[0])) begin
         c = requested.pop_front();
+        if (c.rsp_valid) outstanding[c.core]++;
       end else begin
         c = idle_cmd();
       end
-      tick(c);
+      tick(c, check);
     end
     ->ticked;
   end
@@ -485,7 +554,7 @@ module svl2_tb_data;
   task automatic drain();
     pop_percent   = 100;
     ready_percent = 100;
-    idle(20);
+    idle(24);
     for (int core = 0; core < Cfg.cores; core++) begin
       if (rsp_expected[core].size() != 0) fail($sformatf("core %0d responses missing", core));
     end
@@ -614,11 +683,16 @@ module svl2_tb_data;
   // reset in mid-traffic; the array keeps its contents
   task automatic reset_unit();
     rst_n = 1'b0;
+    ram_valid = 1'b0;
+    ram_write = 1'b0;
+    scrub_check = 1'b0;
     cmd_valid = 1'b0;
     rsp_pop = '0;
     scrub_ready = 1'b0;
+    s4_cmd = idle_cmd();
     repeat (3) @(negedge clk);
-    if (rsp_valid != '0 || scrub_valid || wbuf_valid || corr_err || err_valid) begin
+    if (rsp_valid != '0 || scrub_valid || scrub_cancel || wbuf_valid || corr_err || err_valid)
+    begin
       fail("outputs active in reset");
     end
     for (int core = 0; core < Cfg.cores; core++) begin
@@ -627,7 +701,6 @@ module svl2_tb_data;
     end
     events.delete();
     scrub_model.delete();
-    forced.delete();
     rst_n = 1'b1;
   endtask
 
@@ -649,6 +722,7 @@ module svl2_tb_data;
     int detected;
 
     reset_request = 1'b0;
+    s4_cmd = idle_cmd();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     set_pool = (Cfg.sets < 4) ? Cfg.sets : 4;
@@ -796,6 +870,35 @@ module svl2_tb_data;
     end
     check_count("scrubs cancelled in flight", count_scrub_cancel_flight - base_cancel, 2);
 
+    // a scrub chosen while a write to its line is in s4, or written in s4 after its choice and
+    // up to its s3 check, is dropped at the check and does not write the line
+    drain();
+    base_cancel = count_scrub_cancel_check;
+    for (int gap = 0; gap < 3; gap++) begin
+      ready_percent = 0;
+      issue(write_cmd(0, 0, random_line(0)));
+      idle(1);
+      inject(line_index(0, 0), 200 + gap);
+      issue(read_cmd(0, 0, 1));
+      idle(5);
+      if (scrub_model.size() != 1) fail("corrected read did not queue a scrub");
+      if (gap == 0) begin
+        issue(write_cmd(0, 0, random_line(0)));
+        ready_percent = 100;
+      end else begin
+        ready_percent = 100;
+        if (gap == 2) issue(idle_cmd());
+        issue(write_cmd(0, 0, random_line(0)));
+      end
+      idle(6);
+      ready_percent = 0;
+      issue(read_cmd(0, 0, 2 % Cfg.cores));
+      idle(5);
+    end
+    check_count("scrubs cancelled after their choice", count_scrub_cancel_check - base_cancel, 3);
+    drain();
+    ready_percent = 0;
+
     // a write to another way of the set leaves the scrub queued
     inject(line_index(0, 0), 300);
     issue(read_cmd(0, 0, 2 % Cfg.cores));
@@ -855,8 +958,11 @@ module svl2_tb_data;
     $display("scrubs issued %0d, dropped %0d, cancelled in flight %0d, in queue %0d",
              count_scrub_issued, count_scrub_dropped, count_scrub_cancel_flight,
              count_scrub_cancel_queue);
+    $display("scrubs cancelled after their choice %0d (written in the choice cycle %0d)",
+             count_scrub_cancel_check, count_scrub_cancel_choice);
     if (count_scrub_dropped == 0 || count_scrub_cancel_flight == 0 ||
-        count_scrub_cancel_queue == 0 || count_wbuf == 0 || count_header_only == 0) begin
+        count_scrub_cancel_queue == 0 || count_scrub_cancel_check == 0 ||
+        count_scrub_cancel_choice == 0 || count_wbuf == 0 || count_header_only == 0) begin
       fail("a case was never reached");
     end
 

@@ -1,17 +1,58 @@
 module svl2_tb_sram;
 
   // single-port cases: data arrays of the full, pnr, small and formal builds, partial last
-  // tiles, the narrow macro kinds and flops
-  localparam int SpCases = 9;
-  localparam int unsigned SpDepth[SpCases] = '{8192, 1024, 600, 300, 16, 200, 256, 4, 7};
-  localparam int unsigned SpWidth[SpCases] = '{576, 576, 576, 64, 576, 34, 32, 576, 33};
+  // tiles, the narrow macro kinds and flops, then three with input flops, which take one
+  // cycle more from the inputs to the data
+  localparam int SpCases = 12;
+  localparam int unsigned SpDepth[SpCases] = '{
+      8192,
+      1024,
+      600,
+      300,
+      16,
+      200,
+      256,
+      4,
+      7,
+      8192,
+      300,
+      7
+  };
+  localparam int unsigned SpWidth[SpCases] = '{
+      576,
+      576,
+      576,
+      64,
+      576,
+      34,
+      32,
+      576,
+      33,
+      576,
+      64,
+      33
+  };
   // address stride at which the stimulus makes aliases, the expected macro depth
-  localparam int unsigned SpStride[SpCases] = '{2048, 256, 256, 128, 128, 256, 256, 4, 7};
+  localparam int unsigned SpStride[SpCases] = '{
+      2048,
+      256,
+      256,
+      128,
+      128,
+      256,
+      256,
+      4,
+      7,
+      2048,
+      128,
+      7
+  };
+  localparam bit SpInputFlops[SpCases] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
 
   // expected asap7 tiling; kind follows the order of the wrapper's macro list, -1 is flops
-  localparam int SpKind[SpCases] = '{1, 0, 0, 4, 4, 2, 3, -1, -1};
-  localparam int SpDepthTiles[SpCases] = '{4, 4, 3, 3, 1, 1, 1, 0, 0};
-  localparam int SpWidthTiles[SpCases] = '{15, 3, 3, 1, 9, 1, 1, 0, 0};
+  localparam int SpKind[SpCases] = '{1, 0, 0, 4, 4, 2, 3, -1, -1, 1, 4, -1};
+  localparam int SpDepthTiles[SpCases] = '{4, 4, 3, 3, 1, 1, 1, 0, 0, 4, 3, 0};
+  localparam int SpWidthTiles[SpCases] = '{15, 3, 3, 1, 9, 1, 1, 0, 0, 15, 1, 0};
 
   // 1r1w cases: tag arrays of the full and pnr builds, a partial last tile, the two smaller
   // register file kinds and the flop arrays of the small and formal builds
@@ -64,6 +105,7 @@ module svl2_tb_sram;
     localparam int unsigned Depth = SpDepth[index];
     localparam int unsigned Width = SpWidth[index];
     localparam int unsigned Stride = SpStride[index];
+    localparam bit Flops = SpInputFlops[index];
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
     localparam int unsigned Strides = (Depth + Stride - 1) / Stride;
     localparam int unsigned Span = (Stride < Depth) ? Stride : Depth;
@@ -77,8 +119,9 @@ module svl2_tb_sram;
     logic [   Width-1:0] rdata;
 
     svl2_sram_sp #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth     (Depth),
+        .Width     (Width),
+        .InputFlops(Flops)
     ) u_ram (
         .clk_i  (clk),
         .rst_ni (rst_n),
@@ -90,9 +133,9 @@ module svl2_tb_sram;
     );
 
     // reference array
-    logic        [Width-1:0] expected_mem      [     Depth];
-    bit                      known             [     Depth];
-    int unsigned             hot_offset        [HotOffsets];
+    logic        [Width-1:0] expected_mem         [     Depth];
+    bit                      known                [     Depth];
+    int unsigned             hot_offset           [HotOffsets];
     bit                      hot_ready;
     bit                      fresh;
     bit                      have_write;
@@ -103,8 +146,20 @@ module svl2_tb_sram;
     bit                      prior_pending;
     int unsigned             prior_address;
     logic        [Width-1:0] prior_data;
+    // with input flops a read is checked a cycle later, and a write driven just before a reset
+    // is lost with the flops
+    bit                      staged_pending;
+    int unsigned             staged_address;
+    logic        [Width-1:0] staged_data;
+    bit                      staged_write;
+    int unsigned             staged_write_address;
+    bit                      staged_write_known;
+    logic        [Width-1:0] staged_write_old;
+    bit                      staged_have_write;
+    int unsigned             staged_last_write;
+    bit                      was_in_reset;
     int                      checks;
-    int                      stride_checks     [   Strides];
+    int                      stride_checks        [   Strides];
     int                      post_reset_checks;
     int                      errors;
 
@@ -144,6 +199,9 @@ module svl2_tb_sram;
       fresh = 1'b1;
       have_write = 1'b0;
       check_pending = 1'b0;
+      staged_pending = 1'b0;
+      staged_write = 1'b0;
+      was_in_reset = 1'b1;
       checks = 0;
       post_reset_checks = 0;
       errors = 0;
@@ -161,10 +219,27 @@ module svl2_tb_sram;
 
       // the read of the last cycle is checked once this cycle's access is driven, because its
       // data must not depend on the inputs of the cycle that uses it
-      prior_pending = check_pending;
-      prior_address = check_address;
-      prior_data = check_data;
+      if (Flops) begin
+        prior_pending  = staged_pending;
+        prior_address  = staged_address;
+        prior_data     = staged_data;
+        staged_pending = check_pending;
+        staged_address = check_address;
+        staged_data    = check_data;
+        if (!rst_n && !was_in_reset && staged_write) begin
+          known[staged_write_address] = staged_write_known;
+          expected_mem[staged_write_address] = staged_write_old;
+          have_write = staged_have_write;
+          last_write = staged_last_write;
+        end
+      end else begin
+        prior_pending = check_pending;
+        prior_address = check_address;
+        prior_data = check_data;
+      end
+      was_in_reset = !rst_n;
       check_pending = 1'b0;
+      staged_write = 1'b0;
 
       // next access; write enable and data are left random when they must be ignored
       en = 1'b0;
@@ -195,6 +270,12 @@ module svl2_tb_sram;
         if (choice < SpWritePercent) begin
           en = 1'b1;
           we = 1'b1;
+          staged_write = 1'b1;
+          staged_write_address = address;
+          staged_write_known = known[address];
+          staged_write_old = expected_mem[address];
+          staged_have_write = have_write;
+          staged_last_write = last_write;
           expected_mem[address] = wdata;
           known[address] = 1'b1;
           have_write = 1'b1;
