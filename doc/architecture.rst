@@ -501,13 +501,22 @@ Data unit
 ---------
 
 The data RAM of a bank has ``sets * ways`` rows of 576 bits, 512 data bits and 64 check bits,
-at row ``set * ways + way``. It is single-ported, and S4 issues at most one data command per
-cycle, so accesses never conflict. The command is a read, a write, or a write that also
-forwards its data to the response.
+at row ``set * ways + way``. It is single-ported, and the tag pipe starts at most one data slot
+per cycle, in S4 order, so accesses never conflict. The command is a read, a write, or a write
+that also forwards its data to the response.
 
-Write data is encoded in S4, one (72,64) Hsiao SECDED code per 64-bit word, with the columns in
-``svl2_pkg::SecdedColumns``. A poisoned word is stored with check bits 0 to 6 inverted
-(``PoisonSyndrome``, 8'h7f). A read passes D1 (RAM read) and D2 (syndrome decode and correction). A
+The RAM command (read or write, set, way and write data) is formed from the S3 decision and is
+loaded into the pin flops of the RAM wrapper at the edge into S4, so the RAM still works at the
+end of S4 and every macro pin is driven straight from a flop. The wrapper keeps one copy of the
+address, write enable and write data flops per macro column and one enable flop per macro, 15
+and 60 per bank in the full build, and synthesis keeps the copies apart. Write data is encoded
+in S3, one (72,64) Hsiao SECDED code per 64-bit word, with the columns in
+``svl2_pkg::SecdedColumns``, and an armed ECC_INJECT flip is applied there. A poisoned word is
+stored with check bits 0 to 6 inverted (``PoisonSyndrome``, 8'h7f). The rest of the data
+command (response header, write-back buffer, io merge MSHR and line address) comes from S4.
+Assertions check that the RAM works on exactly the command of S4 in each cycle, so the order
+of data slots (a write before a later read of the line, a victim read before the install, a
+snoop data write, a scrub) is the order of S4. A read passes D1 (RAM read) and D2 (syndrome decode and correction). A
 zero syndrome is clean and 8'h7f is poison. A syndrome that matches a data column or a single check
 bit is corrected. Any other syndrome is an uncorrectable error, which poisons the word and raises an
 error event with the line address that S4 supplied. Responses without data pass through D1 and D2
@@ -515,8 +524,15 @@ too, so a bank's responses to one core stay in S4 order. They are then written i
 response slots, ``rsp_slots`` deep. Victim reads go to the write-back buffer named in the command.
 
 A corrected read raises a count pulse and queues the set, way and corrected line in the scrub
-queue of ``scrub_entries`` entries. A data write to that set and way cancels the entry. The
-queue offers a scrub pass to the tag pipe, and a full queue drops the scrub and counts the drop.
+queue of ``scrub_entries`` entries. A data write to that set and way in S4 cancels a waiting
+entry, and a write while the read is still in D1 or D2 stops it from being queued. The queue
+offers its oldest entry to the tag pipe as a scrub pass. The chosen entry stays in the queue
+until the pass reaches S3, and a data write to its line from the cycle of the choice on marks
+it cancelled. This matters when the pass is chosen from a candidate registered a cycle earlier,
+because a write to its line can then still be in S4. In S3 the pass removes the entry and drops
+its data write if the entry was cancelled, so a scrub never writes back a line that was written
+after its read (assertion ``scrub_not_overwritten_a``). One scrub per bank is in flight, and a
+full queue drops a new scrub and counts the drop.
 
 Memory unit
 -----------
@@ -550,7 +566,10 @@ poison removes it, and FAILED_WR_CLEAR empties both tables.
 Register unit and maintenance sequencer
 ---------------------------------------
 
-``svl2_csr`` decodes APB with no wait states and holds the registers of the register map. It
+``svl2_csr`` decodes APB and holds the registers of the register map. A read takes one wait
+state, in which the read multiplexer output and its error are registered, so that ``PRDATA``
+and ``PSLVERR`` of a read come from flops and no path runs from ``PADDR`` to ``PRDATA``. A
+PART_MSHR write takes one wait state for its minimum-sum check, and other writes none. It
 drives the way masks, port partitions, port weights, MSHR quotas and token rates to the banks,
 collects counters and error events, keeps the first error and the sticky bits, and drives
 ``irq_o``. It also holds ECC_INJECT and sends its fields to the data unit of the selected bank,
@@ -743,10 +762,10 @@ Hit latency budget
      - Compare
    * - 5
      - S3
-     - Decision
+     - Decision, data RAM command loaded into the RAM pin flops
    * - 6
      - S4
-     - Row write and data command
+     - Row write, data RAM read at the end of the cycle, rest of the data command
    * - 7
      - D1
      - Data RAM read
@@ -772,7 +791,10 @@ wrapper chooses the macro kind with the smallest footprint, counting a 2 µm hal
 allowance per tile, and tiles the array by depth and width. The tag and directory RAM and the
 write-back buffer lines are 1R1W on the fakeregfile macros, which have one read and one write port.
 Their write mask is not used, since rows are written whole. The data RAM is single-port on the
-fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
+fakeram7 macros, which have no write mask, and a line is written whole in one data slot. The
+single-port wrapper has an option for input flops, which the data unit uses: the inputs are
+registered a cycle ahead of the RAM, with the enable decoded per macro before its flop and the
+other pins copied per column, so that no logic sits between a flop and a macro pin.
 
 .. list-table:: RAM arrays per bank
    :header-rows: 1

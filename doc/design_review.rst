@@ -11,6 +11,8 @@ second review of the plan with those fixes in, and their fixes are part of the S
 Interface Specification and the Saverne-L2 Architecture Reference. Rows T1 to T3 come from
 reviews of later changes to the microarchitecture, and rows U1 to U9 from a review of the plan
 with the maintenance operations, the io slave, the port bound and the write-back buffer RAM in.
+Row R20 comes from a review of the revision that drives the RAM pins from flops and makes the
+tag pipe's input choice a cycle earlier.
 A row whose fix is "none yet" is also a known issue in the README. Tests are named as in
 ``dv/tests/cases/tests.txt``, io tests as in ``dv/tests/cases/tests_io.txt``, and other runs by
 their make target.
@@ -327,4 +329,14 @@ their make target.
        token for it, and the credited step gives none back. Core and io retries still wait for
        a token, since their resend may be a miss.
      - ``cmo_token_small``, ``make unit-credit`` and the assertion ``credit_token_a`` in every
+       test
+   * - R20
+     - A scrub chosen from a candidate registered a cycle earlier writes the old line after an
+       io write merged the line in S4 in that cycle. The io bytes are lost.
+     - Data corruption
+     - A scrub keeps its queue entry until its S3, and a data write to its line from the cycle
+       of its choice on cancels it there, so it writes nothing. Every op chosen early is
+       checked again where it writes.
+     - ``make unit-data`` (a scrub chosen with a write to its line in S4, and written one or
+       two cycles after its choice), and the assertion ``scrub_not_overwritten_a`` in every
        test
