@@ -95,7 +95,9 @@ module svl2_sram_sp #(
 
     // with input flops the ram works one cycle after its inputs, and every macro pin comes
     // straight from a flop. Address, write enable and data have one copy per column, the enable
-    // one per macro, and keep stops synthesis from merging the copies back into one flop.
+    // one per macro, and keep stops synthesis from merging the copies back into one flop. The
+    // enable flops hold the inverted value, because the platform's resettable flop has only a
+    // QN output, which then drives the pin without an inverter.
     logic [ DepthTiles-1:0][  WidthTiles-1:0] macro_enable;
     logic [ WidthTiles-1:0]                   macro_write;
     logic [ WidthTiles-1:0][TileAddrBits-1:0] macro_addr;
@@ -108,16 +110,16 @@ module svl2_sram_sp #(
       for (genvar column = 0; column < WidthTiles; column++) begin : gen_column
         localparam int unsigned Low = column * TileWidth;
 
-        logic                    write_q;
+        logic                    no_write_q;
         logic [TileAddrBits-1:0] addr_q;
         logic [   TileWidth-1:0] wdata_q;
 
         (* keep *)
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
-            write_q <= 1'b0;
+            no_write_q <= 1'b1;
           end else begin
-            write_q <= en_i && we_i;
+            no_write_q <= !(en_i && we_i);
           end
         end
 
@@ -127,23 +129,23 @@ module svl2_sram_sp #(
           wdata_q <= wdata_padded[Low+:TileWidth];
         end
 
-        assign macro_write[column] = write_q;
+        assign macro_write[column] = !no_write_q;
         assign macro_addr[column] = addr_q;
         assign macro_wdata[Low+:TileWidth] = wdata_q;
 
         for (genvar row = 0; row < DepthTiles; row++) begin : gen_row
-          logic enable_q;
+          logic idle_q;
 
           (* keep *)
           always_ff @(posedge clk_i or negedge rst_ni) begin
             if (!rst_ni) begin
-              enable_q <= 1'b0;
+              idle_q <= 1'b1;
             end else begin
-              enable_q <= en_i && (tile_select == SelectBits'(row));
+              idle_q <= !(en_i && (tile_select == SelectBits'(row)));
             end
           end
 
-          assign macro_enable[row][column] = enable_q;
+          assign macro_enable[row][column] = !idle_q;
         end
       end
 
