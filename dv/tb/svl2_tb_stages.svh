@@ -67,6 +67,7 @@ always @(posedge clk) begin
   end
 end
 
+`ifndef SVL2_TB_NETLIST
 for (genvar b = 0; b < Cfg.banks; b++) begin : g_stage_bank
   always @(posedge clk) begin
     if (rst_n && models_ready) begin
@@ -97,11 +98,13 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_stage_bank
     end
   end
 end
+`endif
 
 // cycles in which bank 0 takes a snoop response of core 0 while core 0's WriteBack is in S3;
 // diagnostic only, to show that the park race is reached
 longint park_window_hits = 0;
 
+`ifndef SVL2_TB_NETLIST
 always @(posedge clk) begin
   if (rst_n && models_ready && dut.bank_snprsp_seen[0][0] &&
       dut.g_bank[0].u_bank.u_tagpipe.s3_valid_q &&
@@ -112,6 +115,7 @@ always @(posedge clk) begin
     park_window_hits++;
   end
 end
+`endif
 // Cycles in which partition 0's bucket is full, so that its refill is lost, and what then
 // holds back each bank's credit arbiter; diagnostic only, for the fairness tests.
 localparam int CreditCauses = 7;
@@ -139,6 +143,7 @@ function automatic void print_credit_causes();
   end
 endfunction
 
+`ifndef SVL2_TB_NETLIST
 for (genvar b = 0; b < Cfg.banks; b++) begin : g_credit_cause
   always @(posedge clk) begin
     if (rst_n && models_ready && credit_sample) begin
@@ -158,6 +163,7 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_credit_cause
     end
   end
 end
+`endif
 
 // Cycles in which core 0's read head waits in a bank's arbiter, by what holds it; diagnostic
 // only, for the latency tests.
@@ -176,6 +182,7 @@ function automatic void print_head_causes();
   for (int i = 0; i < HeadCauses; i++) $display("  %-32s : %0d", names[i], head_cause[i]);
 endfunction
 
+`ifndef SVL2_TB_NETLIST
 for (genvar b = 0; b < Cfg.banks; b++) begin : g_head_cause
   always @(posedge clk) begin
     if (rst_n && models_ready && l1[0].sample_hits &&
@@ -193,6 +200,7 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_head_cause
     end
   end
 end
+`endif
 
 // Cycles of each bank's S1 by what entered it while core 0's timed requests are outstanding;
 // diagnostic only, for the latency tests.
@@ -212,6 +220,7 @@ function automatic void print_s1_uses();
   end
 endfunction
 
+`ifndef SVL2_TB_NETLIST
 for (genvar b = 0; b < Cfg.banks; b++) begin : g_s1_use
   always @(posedge clk) begin
     if (rst_n && models_ready && l1[0].sample_hits && l1[0].ops_outstanding > 0) begin
@@ -228,3 +237,4 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_s1_use
     end
   end
 end
+`endif

@@ -140,8 +140,11 @@ module svl2_tb_top;
   logic apb_pslverr;
   logic irq;
 
+  // the netlist has its parameters bound by synthesis
   svl2_top #(
+`ifndef SVL2_TB_NETLIST
       .Cfg(Cfg)
+`endif
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -520,7 +523,14 @@ module svl2_tb_top;
   `include "svl2_tb_tests.svh"
   `include "svl2_tb_cmo_tests.svh"
   `include "svl2_tb_io_tests.svh"
+`ifdef SVL2_TB_NETLIST
+  // the cover tests force flops by hierarchy, which the netlist does not keep
+  task automatic run_cover_test(string name, output bit found);
+    found = 0;
+  endtask
+`else
   `include "svl2_tb_cover_tests.svh"
+`endif
   `include "svl2_tb_mix_tests.svh"
   `include "svl2_tb_stages.svh"
 

@@ -9,8 +9,19 @@ module fakeram7_256x256 (
 
   logic [255:0] mem[256];
 
+  logic write;
+
+  assign write = ce_in && we_in;
+
+  // an unknown enable or address corrupts the rows it may have written, as the macro would
   always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
+    if (write !== 1'b0 && $isunknown(addr_in)) begin
+      for (int row = 0; row < 256; row++) begin
+        mem[row] <= 'x;
+      end
+    end else if (write === 1'bx) begin
+      mem[addr_in] <= 'x;
+    end else if (write) begin
       mem[addr_in] <= wd_in;
     end
   end

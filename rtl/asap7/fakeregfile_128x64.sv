@@ -12,8 +12,15 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
+  // an unknown enable or address corrupts the rows it may have written, as the macro would
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if (wen_in !== 1'b0 && $isunknown(waddr_in)) begin
+      for (int row = 0; row < 128; row++) begin
+        mem[row] <= 'x;
+      end
+    end else if (wen_in === 1'bx) begin
+      mem[waddr_in] <= 'x;
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
