@@ -64,3 +64,5 @@ pnr-report:
 	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_report.tcl \
 	  > $(SYN_DIR)/pnr_$(SYN_TOP).log 2>&1 || { tail -20 $(SYN_DIR)/pnr_$(SYN_TOP).log; exit 1; }
 	@cat $(SYN_DIR)/pnr_$(SYN_TOP).rpt
+
+include syn/netlist.mk

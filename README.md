@@ -63,6 +63,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make model-faults` | applies each planted fault of `model/faults.tsv` to a copy of its run's model, and every copy must fail its run (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
+| `make netlist-check` | the smoke test on the synthesized netlist of the pnr build in Verilator, and an Icarus run of the netlist from X that checks every control output after reset (outside CI) |
 
 The test command is `make ci`. It runs lint and elab, then the unit tests, then the top-level
 lists of both builds side by side, then the coverage report and the planted faults, and ends with
