@@ -6,10 +6,11 @@ simulations by ``make netlist-check``. The netlist is the flow's synthesis resul
 ``1_2_yosys.v`` under ``build/syn/orfs/results/asap7/svl2_top/pnr``, the same file that
 ``make synth SYN_BUILD=pnr`` times, and it is never committed. The target first calls the flow's
 own rule for that file, which synthesizes again only when a source is newer than the netlist.
-It then runs the smoke test on the netlist in Verilator and an X start of the netlist in Icarus.
+It then runs an X start of the netlist in Icarus and the smoke test on the netlist in Verilator.
 Both run even when the first fails, and the target fails when either does. A missing netlist,
 cell report, simulator or cell model, a build error, a crash or a log without its pass line is a
-failure.
+failure, and so is a build that runs past ``NETLIST_BUILD_SECONDS`` (7,200 s) or a run past
+``NETLIST_RUN_SECONDS`` (3,600 s).
 
 Simulation models
 -----------------
@@ -119,3 +120,38 @@ The control outputs are ``core_req_rd_credit_o``, ``core_req_wr_credit_o``,
 of every core, AWVALID, WVALID, BREADY, ARVALID and RREADY of the memory master, AWREADY, WREADY,
 BVALID, ARREADY and RVALID of the io slave, ``apb_pready_o``, ``apb_pslverr_o`` and ``irq_o``.
 The check fails on the first unknown or high-impedance bit of any of them.
+
+Results
+-------
+
+The netlist was synthesized from this tree with ``make synth SYN_BUILD=pnr JOBS=2`` on a machine
+shared with other builds (load average 30 to 50 on eight cores). The X start was run with
+``make netlist-xstart`` and the top-level test with ``make netlist-test``, the two steps of
+``make netlist-check``.
+
+.. list-table:: Netlist check results
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis of the pnr build
+     - 241,087 cells, of which 34 are macros (24 ``fakeram7_256x256``, 10
+       ``fakeregfile_128x64``), 5,945 flops with asynchronous reset and 31,696 without
+     - 2,371 s
+   * - X start in Icarus
+     - Pass. 31 of the 38 control output bits are unknown before reset, and none is unknown
+       or high in reset or in the 600 cycles after it. STATUS.INIT_DONE reads 1 129 cycles
+       after the release, ID reads 0x5356_4C32, and each core receives 2 REQ read, 1 REQ
+       write, 1 SNPRSP and 2 ACK credits, the counts of CfgPnr.
+     - Build 57 to 123 s, run 270 to 368 s
+   * - Smoke test on the netlist in Verilator
+     - Not finished. Verilator 5.052 was still elaborating the netlist with the platform's
+       cell models after 50 minutes (32 minutes of CPU), in a single pass that does not
+       allocate memory, so no C++ was compiled and the test did not run.
+     - More than 3,000 s, stopped
+
+With the output of the ``u_mem.live_q`` flop forced to X for 30 ns after reset, the X start
+fails as it should, on BREADY, RREADY and PREADY. The same smoke test on the RTL at CfgPnr passes in 4,301
+cycles.

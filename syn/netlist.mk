@@ -10,11 +10,16 @@ NETLIST_MACROS = $(wildcard rtl/asap7/*.sv)
 NETLIST_TEST ?= +test=smoke
 NETLIST_SEED ?= 1
 
+# time limits, past which a step fails
+NETLIST_BUILD_SECONDS ?= 7200
+NETLIST_RUN_SECONDS ?= 3600
+
 # the platform's cell models, read where they lie; dff.v repeats three flops of the SEQ models
 netlist_cells = $$(ls $(NETLIST_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(NETLIST_CELL_DIR)/empty.v
 
 # widths of the netlist ports that the X start bench drives, from their declarations
-netlist_port_widths = for port in core_req_valid_i core_req_i core_snprsp_i core_ack_i m_axi_arid_o; do \
+netlist_port_widths = \
+for port in core_req_valid_i core_req_i core_snprsp_i core_ack_i m_axi_arid_o; do \
   msb=$$(sed -n "s/^ *\(input\|output\) \[\([0-9]*\):0\] $$port;$$/\2/p" $(NETLIST_FILE)); \
   test -n "$$msb" || { echo "netlist-xstart: no port $$port in $(NETLIST_FILE)"; exit 1; }; \
   eval "width_$$port=$$(( msb + 1 ))"; \
@@ -27,11 +32,11 @@ NETLIST_VERILATOR_FLAGS = --cc --exe --main --timing --assert --timescale 1ns/1p
 
 .PHONY: netlist-check netlist-synth netlist-test netlist-xstart
 
-# both checks run even when the first fails
+# the X start runs first because it is short, and both run even when the first fails
 netlist-check: netlist-synth
 	@status=0; \
-	$(MAKE) --no-print-directory netlist-test || status=1; \
 	$(MAKE) --no-print-directory netlist-xstart || status=1; \
+	$(MAKE) --no-print-directory netlist-test || status=1; \
 	if [ $$status = 0 ]; then echo "netlist-check: pass"; else echo "netlist-check: FAIL"; fi; \
 	exit $$status
 
@@ -49,18 +54,19 @@ netlist-synth:
 netlist-test: netlist-synth
 	@mkdir -p $(NETLIST_DIR)/test
 	@start=$$(date +%s); \
-	$(VERILATOR) $(NETLIST_VERILATOR_FLAGS) --Mdir $(NETLIST_DIR)/test --prefix Vsvl2_tb_top \
-	  -o Vsvl2_tb rtl/svl2_pkg.sv rtl/svl2_io_pkg.sv +incdir+dv/tb dv/tb/svl2_tb_pkg.sv \
-	  dv/tb/svl2_tb_top.sv $(NETLIST_FILE) $(NETLIST_MACROS) $(netlist_cells) \
+	timeout $(NETLIST_BUILD_SECONDS) $(VERILATOR) $(NETLIST_VERILATOR_FLAGS) \
+	  --Mdir $(NETLIST_DIR)/test --prefix Vsvl2_tb_top -o Vsvl2_tb rtl/svl2_pkg.sv rtl/svl2_io_pkg.sv +incdir+dv/tb \
+	  dv/tb/svl2_tb_pkg.sv dv/tb/svl2_tb_top.sv $(NETLIST_FILE) $(NETLIST_MACROS) $(netlist_cells) \
 	  > $(NETLIST_DIR)/test_build.log 2>&1 && \
 	$(PYTHON) -c 'import sys; sys.path.insert(0, "dv"); import run_tests, pathlib; \
 	  run_tests.initial_rules(pathlib.Path(sys.argv[1]), "Vsvl2_tb_top")' $(NETLIST_DIR)/test && \
-	$(MAKE) -C $(NETLIST_DIR)/test -f Vsvl2_tb_top.mk -f initial_opt.mk -j $(JOBS) \
+	timeout $(NETLIST_BUILD_SECONDS) $(MAKE) -C $(NETLIST_DIR)/test -f Vsvl2_tb_top.mk \
+	  -f initial_opt.mk -j $(JOBS) \
 	  >> $(NETLIST_DIR)/test_build.log 2>&1 || \
 	  { tail -20 $(NETLIST_DIR)/test_build.log; echo "netlist-test: build FAIL"; exit 1; }; \
 	built=$$(date +%s); \
-	$(NETLIST_DIR)/test/Vsvl2_tb +verilator+seed+$(NETLIST_SEED) +verilator+rand+reset+2 \
-	  +seed=$(NETLIST_SEED) $(NETLIST_TEST) > $(NETLIST_DIR)/test.log 2>&1; code=$$?; \
+	timeout $(NETLIST_RUN_SECONDS) $(NETLIST_DIR)/test/Vsvl2_tb +verilator+seed+$(NETLIST_SEED) \
+	  +verilator+rand+reset+2 +seed=$(NETLIST_SEED) $(NETLIST_TEST) > $(NETLIST_DIR)/test.log 2>&1; code=$$?; \
 	echo "netlist-test: build $$(( built - start )) s, run $$(( $$(date +%s) - built )) s"; \
 	if [ $$code = 0 ] && grep -q '^TEST PASSED' $(NETLIST_DIR)/test.log; then \
 	  echo "netlist-test: $(NETLIST_TEST) on the netlist: pass"; \
@@ -72,7 +78,7 @@ netlist-xstart: netlist-synth
 	@mkdir -p $(NETLIST_DIR)/xstart
 	@start=$$(date +%s); \
 	$(netlist_port_widths); \
-	$(IVERILOG) -g2012 -s svl2_tb_xstart -o $(NETLIST_DIR)/xstart/xstart.vvp \
+	timeout $(NETLIST_BUILD_SECONDS) $(IVERILOG) -g2012 -s svl2_tb_xstart -o $(NETLIST_DIR)/xstart/xstart.vvp \
 	  -Psvl2_tb_xstart.Cores=$$width_core_req_valid_i \
 	  -Psvl2_tb_xstart.CoreReqWidth=$$width_core_req_i \
 	  -Psvl2_tb_xstart.CoreSnprspWidth=$$width_core_snprsp_i \
@@ -82,7 +88,7 @@ netlist-xstart: netlist-synth
 	  > $(NETLIST_DIR)/xstart_build.log 2>&1 || \
 	  { tail -20 $(NETLIST_DIR)/xstart_build.log; echo "netlist-xstart: build FAIL"; exit 1; }; \
 	built=$$(date +%s); \
-	$(VVP) -n $(NETLIST_DIR)/xstart/xstart.vvp > $(NETLIST_DIR)/xstart.log 2>&1; code=$$?; \
+	timeout $(NETLIST_RUN_SECONDS) $(VVP) -n $(NETLIST_DIR)/xstart/xstart.vvp > $(NETLIST_DIR)/xstart.log 2>&1; code=$$?; \
 	echo "netlist-xstart: build $$(( built - start )) s, run $$(( $$(date +%s) - built )) s"; \
 	if [ $$code = 0 ] && grep -q '^XSTART PASSED' $(NETLIST_DIR)/xstart.log; then \
 	  echo "netlist-xstart: control outputs known from reset on: pass"; \

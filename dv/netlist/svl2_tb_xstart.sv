@@ -173,9 +173,9 @@ module svl2_tb_xstart #(
     mask = (64'd1 << width) - 64'd1;
     checks++;
     if (^(value & mask) === 1'bx) begin
-      fail($sformatf("%s is %b %s", name, value[31:0], in_reset ? "in reset" : "after reset"));
+      fail($sformatf("%s is %0b %s", name, value & mask, in_reset ? "in reset" : "after reset"));
     end else if (in_reset && must_be_low && (value & mask) != 0) begin
-      fail($sformatf("%s is %b in reset", name, value[31:0]));
+      fail($sformatf("%s is %0b in reset", name, value & mask));
     end
   endtask
 
