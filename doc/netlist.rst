@@ -148,9 +148,10 @@ shared with other builds (load average 30 to 50 on eight cores). The X start was
      - Build 57 to 123 s, run 270 to 368 s
    * - Smoke test on the netlist in Verilator
      - Not finished. Verilator 5.052 was still elaborating the netlist with the platform's
-       cell models after 50 minutes (32 minutes of CPU), in a single pass that does not
-       allocate memory, so no C++ was compiled and the test did not run.
-     - More than 3,000 s, stopped
+       cell models when it was stopped after 80 minutes (53 minutes of CPU), so no C++ was
+       compiled and the test did not run. About 40 minutes of CPU went to one pass before the
+       memory in use rose from 2.6 GB to 6.1 GB.
+     - More than 4,800 s, stopped
 
 With the output of the ``u_mem.live_q`` flop forced to X for 30 ns after reset, the X start
 fails as it should, on BREADY, RREADY and PREADY. The same smoke test on the RTL at CfgPnr passes in 4,301
