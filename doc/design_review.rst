@@ -11,6 +11,7 @@ second review of the plan with those fixes in, and their fixes are part of the S
 Interface Specification and the Saverne-L2 Architecture Reference. Rows T1 to T3 come from
 reviews of later changes to the microarchitecture, and rows U1 to U9 from a review of the plan
 with the maintenance operations, the io slave, the port bound and the write-back buffer RAM in.
+Rows R16 to R21 come from a review of the revision of the RAM pins and the miss path.
 A row whose fix is "none yet" is also a known issue in the README. Tests are named as in
 ``dv/tests/cases/tests.txt``, io tests as in ``dv/tests/cases/tests_io.txt``, and other runs by
 their make target.
@@ -328,3 +329,64 @@ their make target.
        a token, since their resend may be a miss.
      - ``cmo_token_small``, ``make unit-credit`` and the assertion ``credit_token_a`` in every
        test
+   * - R16
+     - Core 0 has three misses in one bank, which has two grant entries for it. Their fills are
+       forwarded two cycles apart before the first ACK, so the third grant reuses a grant ID
+       that is still in use and a snoop can overtake it. With one RSP credit the second fill
+       cannot go out at all, and R cannot be stalled.
+     - Coherence
+     - A forwarded grant takes its grant entry and response slot when its first beat arrives,
+       and otherwise it is deferred to the install pass. An io write's COMP is never forwarded.
+     - ``grant_snoop_small`` and ``grant_snoop_full``, with one RSP credit, ACKs of core 0
+       delayed by 10 to 60 cycles and a ReadUnique of every line by core 1, sent when the
+       line's read goes to memory or when core 0's grant arrives. The L1 model fails on a snoop
+       of a line whose grant it has not acknowledged
+   * - R17
+     - An early CREDIT reserves MSHR m3 while core 3's waiter on m3's line takes m3 over after
+       the install. Core 2's credited resend finds no MSHR and is answered RETRY, and the
+       credit is lost.
+     - Lost request
+     - An early CREDIT names its MSHR, which is then closed to takeover, and the resend waits
+       on it in its reserved wait entry.
+     - ``credit_takeover_small`` and ``credit_takeover_full``, where two cores stream misses at
+       a ceiling of two or four MSHRs while two more cores wait on the lines being filled. The
+       L1 models fail on a RETRY of a credited resend and on a CREDIT without its RETRY, and
+       the test fails on a RETRY left without its CREDIT
+   * - R18
+     - Core 0 gets spinlock line X by forwarding, writes it and evicts it. Its WriteBack waits
+       for the line's lock, and cores 1 to 3 spinning on X take the MSHR over one after
+       another, so the lock never releases and core 0 cannot free the spinlock.
+     - Deadlock
+     - The WriteBack waits only until its grant's install has left S4, which a bit in the grant
+       table entry records, and then follows the usual rule for a locked line.
+     - ``spinlock_small`` and ``spinlock_full``, where core 0 writes back a line just filled
+       for it while cores 1 to 3 have spun on it since its read went to memory. The WriteBack
+       must have its COMP within 300 cycles of entering the core's queue
+   * - R19
+     - The old line of a partial io write and a fill for another MSHR of the bank arrive in the
+       same cycles, and a single write port cannot take four beats in two cycles. Dirty SNPRSP
+       beats collide with R in the same way.
+     - Data corruption
+     - The MSHR line data is held in one RAM per beat. R takes the write port whenever it
+       arrives, and the old line and the snoop data wait in their staging for a free cycle.
+     - ``io_merge_stream_small`` and ``io_merge_stream_full``, with partial io writes and
+       dirty snoops of modified lines while two cores stream misses at 50 cycles of memory
+       latency
+   * - R20
+     - A scrub chosen from a candidate registered a cycle earlier writes the old line after an
+       io write has merged the line in S4 in that cycle, and the io bytes are lost.
+     - Data corruption
+     - A scrub keeps its entry until its S3 and is dropped there if a write to its line
+       cancelled it. Every operation chosen early is checked again where it writes.
+     - ``ecc_merge_small`` and ``ecc_merge_full``, where a line with an injected single-bit
+       error is read by a core and written in part by the io slave at offsets of 0 to 11 cycles
+       in either order
+   * - R21
+     - With a dirty victim the victim read runs before the AR, so the MSHR is released near
+       a+68. When every MSHR is busy, the credit round trip comes after the release and a slot
+       is reused near a+69, which gives 0.46 lines per cycle.
+     - Target missed
+     - The AR goes out at allocation, and only the install waits for the victim read. An early
+       credit lets the resend allocate just after the install.
+     - ``stream_dirty_full`` and ``stream_retry_full``, which also report the miss latency from
+       REQ to the first RSP beat at the 50th and 99th percentiles

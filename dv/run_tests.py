@@ -119,7 +119,7 @@ def run(test, binary, log_dir, timeout, extra, coverage):
     except subprocess.TimeoutExpired:
         return "FAIL", f"timed out after {timeout} s", log
     text = log.read_text(errors="replace")
-    metrics = re.findall(r"^METRIC .*$", text, re.M)
+    metrics = re.findall(r"^(?:METRIC|FIGURE) .*$", text, re.M)
     if re.search(r"^TEST PASSED", text, re.M) and code == 0:
         return "PASS", "; ".join(metrics), log
     if re.search(r"^TEST FAILED", text, re.M):

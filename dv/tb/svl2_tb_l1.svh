@@ -115,6 +115,14 @@ class svl2_tb_l1;
   longint resend_wait_sum;
   longint resend_wait_count;
   longint resend_wait_max;
+  bit sample_misses;
+  longint miss_samples[$];
+  longint miss_samples_first[$];
+  longint write_latency_max;
+  longint last_write_latency;
+  longint sent_at[line_addr_t];
+  longint acked_at[line_addr_t];
+  longint snooped_at[line_addr_t];
 
   function new(int core_index, svl2_cfg_t cfg, svl2_tb_ref ref_model);
     core = core_index;
@@ -177,6 +185,9 @@ class svl2_tb_l1;
     ack_landing = 0;
     snprsp_landing.delete();
     snoop_ids.delete();
+    sent_at.delete();
+    acked_at.delete();
+    snooped_at.delete();
     ops_outstanding = 0;
     tracked.delete();
     first_credit = -1;
@@ -497,6 +508,7 @@ class svl2_tb_l1;
     if (snoop_ids.exists(key)) fail($sformatf("snoop id %0h reused before its response", key));
     snoop_ids[key] = 1;
     model.on_snoop_arrive(core, in_snp);
+    snooped_at[in_snp.line] = now;
     s = new();
     s.snp = in_snp;
     s.arrived = now;
@@ -547,6 +559,10 @@ class svl2_tb_l1;
       if (!model.get(t.line).filled_for[core] && !t.retried) hit_samples.push_back(latency);
       else miss_grants++;
     end
+    if (sample_misses && (model.get(t.line).filled_for[core] || t.retried)) begin
+      miss_samples.push_back(latency);
+      miss_samples_first.push_back(t.first_beat - t.first_sent - 1);
+    end
     latency_sum += latency;
     latency_count++;
     last_latency = latency;
@@ -573,6 +589,8 @@ class svl2_tb_l1;
       return;
     end
     if (!t.sent) fail("COMP before its request was sent");
+    last_write_latency = now - t.created;
+    if (last_write_latency > write_latency_max) write_latency_max = last_write_latency;
     model.on_write_done(core, t.line);
     retire(t);
   endfunction
@@ -737,6 +755,7 @@ class svl2_tb_l1;
     t.sent_part = t.part_valid ? t.part : model.port_part[core];
     t.sent = 1;
     t.last_sent = now;
+    if (is_read_class(t.op)) sent_at[t.line] = now;
     if (first_request < 0) first_request = now;
     model.on_request_sent(core, t.line, t.op, t.part_valid, t.part);
   endfunction
@@ -793,6 +812,7 @@ class svl2_tb_l1;
     out_ack.grant = a.grant;
     ack_landing = 1;
     ack_landing_line = a.line;
+    acked_at[a.line] = now;
   endfunction
 
   function void drive_credits();

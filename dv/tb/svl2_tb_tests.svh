@@ -1585,6 +1585,8 @@ task automatic test_stream();
   longint reads;
   longint writes;
   longint retries;
+  longint latencies[$];
+  longint latencies_first[$];
   real rate;
   reset_register_shadow();
   mem.rd_lat_min = latency;
@@ -1620,11 +1622,28 @@ task automatic test_stream();
   writes_before = model.get_stat("mem_writes");
   retries_before = model.get_stat("retries");
   credits_before = model.get_stat("credits");
+  for (int c = 0; c < Cores; c++) begin
+    l1[c].miss_samples.delete();
+    l1[c].miss_samples_first.delete();
+    l1[c].sample_misses = 1;
+  end
   wait_cycles(window);
   reads = model.get_stat("mem_reads") - reads_before;
   writes = model.get_stat("mem_writes") - writes_before;
   retries = model.get_stat("retries") - retries_before;
   stop_traffic();
+
+  // miss latency from the granted request, and from its first send across any retries
+  for (int c = 0; c < Cores; c++) begin
+    l1[c].sample_misses = 0;
+    foreach (l1[c].miss_samples[i]) latencies.push_back(l1[c].miss_samples[i]);
+    foreach (l1[c].miss_samples_first[i]) latencies_first.push_back(l1[c].miss_samples_first[i]);
+  end
+  $display("FIGURE miss_latency_p50 %0d p99 %0d cycles from REQ to the first RSP beat, %0d misses",
+           percentile(latencies, 500), percentile(latencies, 990), latencies.size());
+  $display("FIGURE miss_latency_first_send_p50 %0d p99 %0d cycles", percentile(latencies_first, 500),
+           percentile(latencies_first, 990));
+  expect_true(latencies.size() != 0, "stream: no miss latency sampled");
   $display("stream: %0d reads, %0d writes, %0d retries, %0d credits in %0d cycles at %0d cycles of memory latency",
            reads, writes, retries, model.get_stat("credits") - credits_before, window, latency);
   if (dirty) begin
@@ -2179,6 +2198,7 @@ task automatic run_test(string name);
       if (!found) run_io_test(name, found);
       if (!found) run_cover_test(name, found);
       if (!found) run_mix_test(name, found);
+      if (!found) run_miss_test(name, found);
       if (!found) model.fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -522,6 +522,7 @@ module svl2_tb_top;
   `include "svl2_tb_io_tests.svh"
   `include "svl2_tb_cover_tests.svh"
   `include "svl2_tb_mix_tests.svh"
+  `include "svl2_tb_miss_tests.svh"
   `include "svl2_tb_stages.svh"
 
   initial begin
