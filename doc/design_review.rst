@@ -379,8 +379,8 @@ their make target.
      - A scrub keeps its entry until its S3 and is dropped there if a write to its line
        cancelled it. Every operation chosen early is checked again where it writes.
      - ``ecc_merge_small`` and ``ecc_merge_full``, where a line with an injected single-bit
-       error is read by a core and written in part by the io slave at offsets of 0 to 11 cycles
-       in either order
+       error is read by a core or by the io slave and written in part by the io slave 0 to 11
+       cycles apart. The io bytes must be read back and no later read may find the error
    * - R21
      - With a dirty victim the victim read runs before the AR, so the MSHR is released near
        a+68. When every MSHR is busy, the credit round trip comes after the release and a slot

@@ -403,34 +403,46 @@ task automatic test_io_merge_stream();
   report_case("fill_stream_running", (mem.ar_seen.size() > reads_before + 100) ? 1 : 0, 1);
 endtask
 
-// a corrected line, whose scrub is queued, is merged by a partial io write around the same time
+// a corrected line, whose scrub is queued, is merged by a partial io write around the same time;
+// the correcting read is a core load or an io read, which leaves no presence to recall
 task automatic test_ecc_merge();
-  int iterations = arg_int("iterations", 16);
+  int iterations = arg_int("iterations", 48);
   int corrected = 0;
   logic [31:0] value;
+  logic [31:0] drops;
   for (int i = 0; i < iterations && !abort; i++) begin
-    int bank = i % Cfg.banks;
-    int word = (i / Cfg.banks) % WordsPerLine;
-    int delay = (i / 2) % 12;
-    bit io_first = (i % 4) >= 2;
+    int mode = i % 4;
+    int bank = (i / 4) % Cfg.banks;
+    int delay = (i / 4) % 12;
+    int word = (i / 2) % WordsPerLine;
     line_addr_t a = line_at(bank, (5 * i + 2) % Cfg.sets, 7600 + i);
+    logic [39:0] at = byte_addr(a, 16 * (word / 2));
     svl2_tb_io_burst w;
     svl2_tb_io_burst r;
-    int t;
+    int t = -1;
     l1[0].footprint.push_back(a);
     apb_write(RegEccCorrCount, 32'h0);
     fill_with_flip(0, a, ecc_inject_value(bank, 0, 0, word, $urandom_range(63, 0)), word);
 
-    if (io_first) begin
-      io_issue(w, 1, io_id_t'(i % 8), byte_addr(a, 16 * (word / 2)), 0, 4, AxiBurstIncr, 0, 50);
-      wait_cycles(delay);
-      t = l1[1].load(a, word);
-    end else begin
-      t = l1[1].load(a, word);
-      wait_cycles(delay);
-      io_issue(w, 1, io_id_t'(i % 8), byte_addr(a, 16 * (word / 2)), 0, 4, AxiBurstIncr, 0, 50);
-    end
-    wait_op(1, t);
+    case (mode)
+      0: begin
+        t = l1[1].load(a, word);
+        wait_cycles(delay);
+        io_issue(w, 1, io_id_t'(i % 8), at, 0, 4, AxiBurstIncr, 0, 50);
+      end
+      1: begin
+        io_issue(w, 1, io_id_t'(i % 8), at, 0, 4, AxiBurstIncr, 0, 50);
+        wait_cycles(delay);
+        t = l1[1].load(a, word);
+      end
+      default: begin
+        io_issue(r, 0, io_id_t'((i + 3) % 8), byte_addr(a, 0), 3, 4);
+        wait_cycles(delay);
+        io_issue(w, 1, io_id_t'(i % 8), at, 0, 4, AxiBurstIncr, 0, 50);
+      end
+    endcase
+    if (t >= 0) wait_op(1, t);
+    if (r != null) io_wait(r);
     io_wait(w);
     wait_cycles(20);
     apb_read(RegEccCorrCount, value);
@@ -449,11 +461,12 @@ task automatic test_ecc_merge();
     apb_write(RegEccCorrCount, 32'h0);
     read_line_back(3, a, word, 0, "ecc_merge: read after the merge");
     wait_cycles(20);
-    expect_register(RegEccCorrCount, 32'h0, "ecc_merge: ECC_CORR_COUNT after the merged line is read");
+    expect_register(RegEccCorrCount, 32'h0,
+                    "ecc_merge: ECC_CORR_COUNT after the merged line is read");
   end
-  apb_read(RegScrubDropCount, value);
+  apb_read(RegScrubDropCount, drops);
   $display("ecc_merge: %0d of %0d lines corrected before the merge, %0d scrubs dropped", corrected,
-           iterations, value);
+           iterations, drops);
   io_footprint_from_cores();
   report_case("corrected_line_merged_by_io_write", corrected, iterations);
 endtask
