@@ -371,7 +371,7 @@ their make target.
        arrives, and the old line and the snoop data wait in their staging for a free cycle.
      - ``io_merge_stream_small`` and ``io_merge_stream_full``, with partial io writes and
        dirty snoops of modified lines while two cores stream misses at 50 cycles of memory
-       latency
+       latency (0.37 memory lines per cycle in the full run)
    * - R20
      - A scrub chosen from a candidate registered a cycle earlier writes the old line after an
        io write has merged the line in S4 in that cycle, and the io bytes are lost.
@@ -380,7 +380,9 @@ their make target.
        cancelled it. Every operation chosen early is checked again where it writes.
      - ``ecc_merge_small`` and ``ecc_merge_full``, where a line with an injected single-bit
        error is read by a core or by the io slave and written in part by the io slave 0 to 11
-       cycles apart. The io bytes must be read back and no later read may find the error
+       cycles apart. The io bytes must be read back and no later read may find the error. On
+       the present tree SCRUB_DROP_COUNT stays 0 in both runs, so every scrub ran before the
+       merge and the window of the finding is not known to be reached
    * - R21
      - With a dirty victim the victim read runs before the AR, so the MSHR is released near
        a+68. When every MSHR is busy, the credit round trip comes after the release and a slot
