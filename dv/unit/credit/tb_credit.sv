@@ -435,6 +435,8 @@ module tb_credit
   // a PART_MSHR write completes after one wait state, every other access at once
   bit apb_done;
   int apb_waits;
+  // counters as they were in the first cycle of the access phase
+  longint stall_at_access[NumParts];
   apb_t apb_cur;
   logic [31:0] apb_last_rdata;
   bit apb_last_err;
@@ -671,7 +673,10 @@ module tb_credit
     if (apb_phase == 2) begin
       bit mshr_write = apb_cur.write && apb_cur.addr >= AddrPartMshr &&
           apb_cur.addr < AddrPartMshr + 32;
-      check(apb_pready == (!mshr_write || apb_waits == 1), $sformatf(
+      // reads and PART_MSHR writes have one wait state, other writes none
+      bit one_wait = mshr_write || !apb_cur.write;
+      if (apb_waits == 0) stall_at_access = stall_cnt;
+      check(apb_pready == (!one_wait || apb_waits == 1), $sformatf(
             "access to %h: PREADY %0d after %0d wait states", apb_cur.addr, apb_pready, apb_waits));
       apb_done = apb_pready;
       if (!apb_pready) apb_waits++;
@@ -707,7 +712,7 @@ module tb_credit
       end else begin
         if (is_mshr) exp_rd = {16'b0, 8'(max_r[idx]), 8'(min_r[idx])};
         if (is_bw) exp_rd = {16'(burst_r[idx]), 7'b0, 9'(tok_r[idx])};
-        if (is_stall) exp_rd = 32'(stall_cnt[idx]);
+        if (is_stall) exp_rd = 32'(stall_at_access[idx]);
         check(!apb_pslverr && apb_prdata == exp_rd, $sformatf(
               "read of %h: %h (PSLVERR %0d), expected %h",
               apb_cur.addr,
