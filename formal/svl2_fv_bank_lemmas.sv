@@ -737,6 +737,22 @@
   lemma_transactions_a :
   assert property (@(posedge clk_i) !rst_ni || !txn_bad);
 
+  // data ram pin copies against the s4 command
+  logic data_pins_bad;
+  always_comb begin
+    data_pins_bad = u_bank.u_data.cmd_read
+        != (u_bank.u_data.cmd_valid_i && u_bank.u_data.cmd_i.kind == DATA_READ)
+        || u_bank.u_data.cmd_write != (u_bank.u_data.cmd_valid_i
+            && u_bank.u_data.cmd_i.kind inside {DATA_WRITE, DATA_WRITE_FWD});
+    if ((u_bank.u_data.cmd_read || u_bank.u_data.cmd_write)
+        && (u_bank.u_data.ram_set_q != u_bank.u_data.cmd_i.set[0]
+            || u_bank.u_data.ram_way_q != u_bank.u_data.cmd_i.way[0])) begin
+      data_pins_bad = 1'b1;
+    end
+  end
+  lemma_data_pins_a :
+  assert property (@(posedge clk_i) !rst_ni || !data_pins_bad);
+
   // victim progress and the one write-back buffer
   logic victim_progress_bad;
   always_comb begin
