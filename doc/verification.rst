@@ -47,8 +47,9 @@ top-level builds in the compiler cache.
 Synthesis and layout
 --------------------
 
-The full build was synthesized three times with ``make synth JOBS=2`` or ``JOBS=4```. On the tree before the storage moves and timing fixes, with ```SYNTH_MEMORY_MAX_BITS=8320``, it gave 553,343 cells, 192
-macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the write-back buffer
+The full build was synthesized three times with ``make synth JOBS=2`` or ``JOBS=4``. On the tree
+before the storage moves and timing fixes, with ``SYNTH_MEMORY_MAX_BITS=8320``, it gave 553,343
+cells, 192 macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the write-back buffer
 lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and quota fixes, at the
 flow's limit of 4,096 bits and before the maintenance and io units were merged, it gave the 374,624
 cells, 240 macros and -915.5 ps in the table, and the paths below. The MSHR line data is back in
@@ -61,6 +62,54 @@ because of the line data in flops. Each synthesis run of the full build takes 45
 No synthesis has been run since the full builds went from two to four response slots per core and
 bank, which adds 16 response slots of one response message each over the two banks, nor since
 the tag pipe and MSHR units were split into smaller modules.
+
+The data RAM now takes its address, enables and write data from flops that are loaded from the
+S3 decision at the edge into S4, one copy per macro column and one enable flop per macro, kept
+apart by ``keep`` attributes, so the RAM still works at the end of S4 and the hit latency stays at
+9 cycles. ``make synth SYN_TOP=svl2_data JOBS=2`` gives a worst slack of 788.0 ps with no
+failing endpoint (68,857 cells, 60 macros), against -717.1 ps before, and every macro pin of the
+netlist is driven by a flop output: 60 enable flops, 15 write enable flops, 165 address flops and
+576 write data flops. The APB read data and PSLVERR of a read come from flops after one wait
+state, and ``make synth SYN_TOP=svl2_csr JOBS=2`` gives 330.8 ps with no path from PADDR to
+PRDATA (118.0 ps before, on that path). The full build has not been synthesized with these
+changes.
+
+The rest of the revision of the RAM pins and the miss path was written in a first version that is
+not part of this tree, because with it a test that passes here failed.
+
+.. list-table:: First versions left out of the tree
+   :header-rows: 1
+
+   * - change
+     - measured
+     - failing test
+   * - S1 choice a cycle ahead of S1, port pick merged into it, tag RAM pins from flops with one
+       copy per macro column
+     - ``make synth SYN_TOP=svl2_tagpipe`` 288.1 ps, macro pins 125 to 135 ps after the clock;
+       hit_latency_full 9 cycles, throughput_full 1.76 lines per cycle, stream figures 0.438 and
+       0.381 because every MSHR pass takes one cycle more
+     - io_wrap_cross_small, an io read returned the old bytes of a line beside a WRAP write
+   * - MSHR line data in one RAM per beat with staging, io bytes merged at read-out, registered
+       io fetch
+     - ``make synth SYN_TOP=svl2_mshr`` 34,752 cells and 12 macros at the flow's 4,096-bit limit
+       (115,456 cells in flops)
+     - alone, io_random_small_3 (the reference model cannot tell an io write into a poisoned
+       line from no write); with the S1 choice above, io_random_full (a grant with poison on
+       every word where none was expected)
+   * - fill forwarding with the grant at the first beat
+     - stream_dirty_full 0.394, isolation_pipelined_full 26 cycles
+     - io_mix_full_2, a grant without the poison of a line whose write-back had failed
+   * - AR of a miss at allocation with a dirty victim, early credits that name an MSHR
+     - stream figures unchanged (0.444, 0.392), the early credits never fired
+     - none, but its new cover points are not reached, so the coverage report would fail
+
+The first layout of ``svl2_mem`` (``make pnr-unit SYN_TOP=svl2_mem JOBS=2``, 27,657 cells after
+placement, on the tree before this one) stopped in clock tree synthesis. The tree had 4,465 sinks
+and four buffer levels, 3,255 endpoints fed from input ports missed hold by up to 123 ps at the
+fast corner, and hold repair stopped at its buffer limit after inserting 5,776 buffers. The SDC
+gives every input a minimum delay of 100 ps against the ideal clock, which does not cover the
+clock insertion delay of the unit's own flops, so a second attempt needs the latency of the
+flops outside the unit in the constraints.
 The pnr figures come from ``make synth SYN_BUILD=pnr JOBS=2`` on the integrated tree before the io
 write wait, the maintenance fixes and error injection were added (974 s). Layout was run once on
 svl2_csr alone, on an earlier tree, to check the flow: every net routed, no router DRC violation,
