@@ -27,7 +27,7 @@ make hands it to every Verilator build with the tree as its base directory, so t
 the top-level builds and the planted faults share one cache, and a planted fault recompiles only
 the generated files whose text it changes.
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv``` to a copy of the tree in ```build/mutant_work`` and runs the row's test, which has to fail. A row is found by its text, and
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree in ``build/mutant_work`` and runs the row's test, which has to fail. A row is found by its text, and
 its line number only chooses among equal lines. A row that survives, runs past the time limit,
 no longer finds its text or does not build fails the run. A unit makefile prints a build FAIL
 line when its build fails, and a top-level build that fails runs no test, so neither counts as a
@@ -35,7 +35,7 @@ kill. A survivor is proved equivalent by its scripts in ``dv/mutants/equiv/`` (e
 miter for a reset value), which compare the unit as shipped with the copy and must pass in the
 same run, or waived by a line of ``dv/mutants/waivers.tsv`` that gives the reason why it is
 equivalent. The rows M31 to M48 were drawn with
-``python3 dv/mutants/draw.py --per-unit 2 --seed 2026``` over the register file, credit, quota, token, replacement, maintenance and io units, as ```dv/mutants/README.md`` records.
+``python3 dv/mutants/draw.py --per-unit 2 --seed 2026`` over the register file, credit, quota, token, replacement, maintenance and io units, as ``dv/mutants/README.md`` records.
 
 ``make ci``, run by ``.ci/run`` on a clean clone with an empty HOME and an empty compiler cache,
 took 2,893 s (48.2 minutes) on eight cores shared with one layout run: 789 s up to the top-level
@@ -320,7 +320,7 @@ Formal verification
 result and its depth, then the total time, and fails on any failed, undecided or unreached
 result.
 
-The bank proofs drive one ``svl2_bank``` (tag pipe, replacement, MSHRs, wait pool, snoop unit, data unit, quota and credit units) from ```formal/svl2_fv_bank.sv``. Two abstract L1s with their
+The bank proofs drive one ``svl2_bank`` (tag pipe, replacement, MSHRs, wait pool, snoop unit, data unit, quota and credit units) from ``formal/svl2_fv_bank.sv``. Two abstract L1s with their
 port queues and an abstract memory close it. They follow the Interface Specification (sections
 Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
 addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
@@ -347,7 +347,7 @@ that a port added to a unit stops the proof instead of becoming a free input.
    * - one transaction per line: no two MSHRs lock one line, request or victim
        (``one_transaction_per_line_a``)
      - bank_prove
-     - smtbmc yices, k-induction with 37 lemmas
+     - smtbmc yices, k-induction with 38 lemmas
      - unbounded (k = 3)
      - pass
    * - the directory is consistent (``dir_consistent_a``)
@@ -371,7 +371,7 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - unbounded (k = 3)
      - pass
    * - single writer: no other core holds a line that a core holds in E or M
-       (``single_writer_a```), and the E or M holder is the recorded exclusive owner or has        its victim snoop due (```owner_recorded_a``)
+       (``single_writer_a``), and the E or M holder is the recorded exclusive owner or has        its victim snoop due (``owner_recorded_a``)
      - bank
      - abc bmc3
      - 28
@@ -407,7 +407,7 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - 28
      - pass
 
-``bank`` asserts all nine bank invariants to depth 28, and ``bank_prove``` proves the five in the table unbounded. The lemmas of ```formal/svl2_fv_bank_lemmas.sv`` are assertions proved by the same
+``bank`` asserts all nine bank invariants to depth 28, and ``bank_prove`` proves the five in the table unbounded. The lemmas of ``formal/svl2_fv_bank_lemmas.sv`` are assertions proved by the same
 induction, never assumptions on design state: the tag pipe's stage rows against the tag RAM,
 MSHRs against the tag RAM and each other, the wait pool, credit reservations and partition
 charges, each core's open transactions, slot and grant entry counts, snoops queued and answered,
@@ -428,7 +428,7 @@ snoop answer before it is offered again.
 
 Each ``bank_reach`` task removes the invariants, asserts that one corner case never happens and
 searches up to depth 32 for the trace that breaks it. Every search uses prompt L1s
-(``SVL2_FV_PROMPT```), which take every response and snoop in the cycle of its offer and answer as soon as the port can carry the answer, and L1 lines from set 0 only (```SVL2_FV_SET0_LINES```). All but the fill error search also use a prompt memory (```SVL2_FV_PROMPT_MEMORY```) and clean fills (```SVL2_FV_NO_FILL_ERROR``), and all but the RETRY search no refusals (``SVL2_FV_NO_REFUSAL``). The
+(``SVL2_FV_PROMPT``), which take every response and snoop in the cycle of its offer and answer as soon as the port can carry the answer, and L1 lines from set 0 only (``SVL2_FV_SET0_LINES``). All but the fill error search also use a prompt memory (``SVL2_FV_PROMPT_MEMORY``) and clean fills (``SVL2_FV_NO_FILL_ERROR``), and all but the RETRY search no refusals (``SVL2_FV_NO_REFUSAL``). The
 bank proof allows all of these choices, so each trace is a run of the bank proof. A task passes
 only when the step of its trace lies within the depth of the bank proof, and a case reached later
 or not at all fails ``make formal``. The reset walk and the memory latency are already at their
@@ -470,10 +470,17 @@ conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservat
 partition never above its ceiling). The snoop proof holds the maintenance victim input low and
 leaves the write-back buffer request of each victim free.
 
-On this tree, ``make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"``` passed the six unit proofs in 42 s, and ``make formal JOBS=2 FORMAL_PROOFS="bank_prove
-bank_bound_prove.closed"`` passed both in 118 s and 120 s. The other bank tasks were run on their own with ```formal/run_proof.sh``` on the tree just before the tag pipe and MSHR units were split, on a machine loaded to 15 to 18 by other builds. Each further step of ```bank`` about doubles its time:
+On this tree, ``make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"``
+passed the six unit proofs in 108 s (snoop), 28 s (mshr) and 6 to 8 s each, and ``make formal
+JOBS=2 FORMAL_PROOFS="bank_prove bank_bound_prove.closed"`` passed ``bank_prove`` in 163 s and
+``bank_bound_prove.closed`` in 120 s, on a machine shared with other builds. The bank lemmas gained ``lemma_data_pins_a``, which ties the
+data RAM pin flops to the S4 data command, because without it the induction of
+``lemma_victim_progress_a`` failed once the data RAM command was formed in S3. The other bank
+tasks were run on their own with ``formal/run_proof.sh`` on the tree just before the tag pipe
+and MSHR units were split, on a machine loaded to 15 to 18 by other builds, and not on this
+tree. Each further step of ``bank`` about doubles its time:
 depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
-needs, would take about four hours. ``bank_bound_prove.bound``` took 38 s to its counterexample, ```bank_bound`` 394 s and the searches 93 to 339 s each. The whole ``make formal``` was not run and would take well over an hour at JOBS=2, most of it the depth-28 ```bank`` run.
+needs, would take about four hours. ``bank_bound_prove.bound`` took 38 s to its counterexample, ``bank_bound`` 394 s and the searches 93 to 339 s each. The whole ``make formal`` was not run and would take well over an hour at JOBS=2, most of it the depth-28 ``bank`` run.
 
 In simulation, ``dv/tb/svl2_tb_checkers.sv`` binds ``svl2_tb_bank_checker`` to every ``svl2_bank`` in
 the top-level testbench, so the properties above run in every Verilator test at the small and
@@ -482,6 +489,6 @@ snoops and their answers, WriteBack and Evict) and mirrors the tag RAM from its 
 checks the single writer at each grant, inclusion at each grant, presence change and victim
 release, one transaction per line and the ceiling every cycle, that every read, RETRY, CREDIT,
 write outcome and COMP answers exactly one open request, and that no read or RETRY stays open
-for more than 20,000 cycles, the request timeout of the L1 models (``+checker_wait_bound``` raises it for a test that holds memory on purpose). The plusarg ```+checker_trace`` prints the
+for more than 20,000 cycles, the request timeout of the L1 models (``+checker_wait_bound`` raises it for a test that holds memory on purpose). The plusarg ``+checker_trace`` prints the
 events it sees.
 

@@ -142,7 +142,7 @@ is described in doc/verification.rst.
 | area of the pnr build | 241,087 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota, svl2_credit and svl2_snoop have been laid out clean. The first layout of svl2_mem stopped in clock tree synthesis: 3,255 endpoints fed from input ports missed hold by up to 123 ps at the fast corner, and hold repair reached its buffer limit after 5,776 buffers. The port's minimum input delay of 100 ps does not cover the unit's own clock insertion delay, so the SDC needs the clock latency of the flops outside the unit. The MSHR, tag pipe, data and port units have not been laid out |
 | netlist test | `make netlist-test` has not reached a verdict: Verilator 5.052 had not finished elaborating the 241,087-cell netlist with the platform's cell models after 80 minutes, and Icarus cannot read the testbench's package. `make netlist-check` therefore fails, while its X start (`make netlist-xstart`) passes |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
-| formal | `make formal` fails and runs outside CI, and its whole run was not measured. Five bank invariants (one transaction per line, directory consistency, write outcome, snoop after ACK, MSHR ceiling) and the write half of the grant bound are proved unbounded by k-induction. `single_writer_a`, `owner_recorded_a`, `inclusion_a` and `response_expected_a` are proved to depth 28 only, because their induction needs lemmas that tie each line's L1 state to the snoop answers, keep bits and grants in flight. The dirty victim write-back (step 29), the dataless CleanUnique grant (step 38) and the losing CleanUnique (not by step 43) lie beyond that depth, and each further step of the bank proof about doubles its run time. The read and credit halves of the N = 40 grant bound end with an induction counterexample, because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds. The bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests |
+| formal | `make formal` fails and runs outside CI, and its whole run was not measured. Five bank invariants (one transaction per line, directory consistency, write outcome, snoop after ACK, MSHR ceiling) and the write half of the grant bound are proved unbounded by k-induction, and were proved again on this tree. `single_writer_a`, `owner_recorded_a`, `inclusion_a` and `response_expected_a` are proved to depth 28 only, because their induction needs lemmas that tie each line's L1 state to the snoop answers, keep bits and grants in flight. The dirty victim write-back (step 29), the dataless CleanUnique grant (step 38) and the losing CleanUnique (not by step 43) lie beyond that depth, and each further step of the bank proof about doubles its run time. The read and credit halves of the N = 40 grant bound end with an induction counterexample, because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds. The bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests. The bounded runs and the corner-case searches were not repeated on this tree |
 | protocol models | each run must finish within 200 s on a loaded machine. `svl2_protocol_all` is replaced by `svl2_protocol_clean_unique_evict` (CleanUnique and Evict without silent drops), which took 975 s of wall time and 156 s of CPU on a machine loaded to about 45, and `svl2_protocol_cmo_io` is cut to one core (15 s). The other runs were not measured again. The maintenance runs are cut to one core with two lines, or several cores on one line, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
 | planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
 | CI time | `make ci` took 48.2 minutes (figure in Building and testing), over the thirty-minute aim, and `make formal`, which belongs in CI, runs outside it because it fails and its bank proof at depth 28 alone takes over an hour. Most of the excess is the planted faults' top-level builds, which miss the compiler cache since the CI tests build coverage models; building the planted faults with the same coverage flags would let them share it, and is not done |
