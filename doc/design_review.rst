@@ -335,7 +335,7 @@ their make target.
        that is still in use and a snoop can overtake it. With one RSP credit the second fill
        cannot go out at all, and R cannot be stalled.
      - Coherence
-     - A forwarded grant takes its grant entry and response slot when its first beat arrives,
+     - Not built yet (a known issue in the README). Planned: A forwarded grant takes its grant entry and response slot when its first beat arrives,
        and otherwise it is deferred to the install pass. An io write's COMP is never forwarded.
      - ``grant_snoop_small`` and ``grant_snoop_full``, with one RSP credit, ACKs of core 0
        delayed by 10 to 60 cycles and a ReadUnique of every line by core 1, sent when the
@@ -346,7 +346,7 @@ their make target.
        the install. Core 2's credited resend finds no MSHR and is answered RETRY, and the
        credit is lost.
      - Lost request
-     - An early CREDIT names its MSHR, which is then closed to takeover, and the resend waits
+     - Not built yet (a known issue in the README). Planned: an early CREDIT names its MSHR, which is then closed to takeover, and the resend waits
        on it in its reserved wait entry.
      - ``credit_takeover_small`` and ``credit_takeover_full``, where two cores stream misses at
        a ceiling of two or four MSHRs while two more cores wait on the lines being filled. The
@@ -357,7 +357,7 @@ their make target.
        for the line's lock, and cores 1 to 3 spinning on X take the MSHR over one after
        another, so the lock never releases and core 0 cannot free the spinlock.
      - Deadlock
-     - The WriteBack waits only until its grant's install has left S4, which a bit in the grant
+     - Not built yet (a known issue in the README). Planned: the WriteBack waits only until its grant's install has left S4, which a bit in the grant
        table entry records, and then follows the usual rule for a locked line.
      - ``spinlock_small`` and ``spinlock_full``, where core 0 writes back a line just filled
        for it while cores 1 to 3 have spun on it since its read went to memory. The WriteBack
@@ -367,7 +367,7 @@ their make target.
        same cycles, and a single write port cannot take four beats in two cycles. Dirty SNPRSP
        beats collide with R in the same way.
      - Data corruption
-     - The MSHR line data is held in one RAM per beat. R takes the write port whenever it
+     - Not built yet (a known issue in the README). Planned: the MSHR line data is held in one RAM per beat. R takes the write port whenever it
        arrives, and the old line and the snoop data wait in their staging for a free cycle.
      - ``io_merge_stream_small`` and ``io_merge_stream_full``, with partial io writes and
        dirty snoops of modified lines while two cores stream misses at 50 cycles of memory
@@ -390,7 +390,7 @@ their make target.
        a+68. When every MSHR is busy, the credit round trip comes after the release and a slot
        is reused near a+69, which gives 0.46 lines per cycle.
      - Target missed
-     - The AR goes out at allocation, and only the install waits for the victim read. An early
+     - Not built yet (a known issue in the README). Planned: the AR goes out at allocation, and only the install waits for the victim read. An early
        credit lets the resend allocate just after the install.
      - ``stream_dirty_full`` and ``stream_retry_full``, which also report the miss latency from
        REQ to the first RSP beat at the 50th and 99th percentiles
