@@ -335,7 +335,7 @@ their make target.
        that is still in use and a snoop can overtake it. With one RSP credit the second fill
        cannot go out at all, and R cannot be stalled.
      - Coherence
-     - Not built yet (a known issue in the README). Planned: A forwarded grant takes its grant entry and response slot when its first beat arrives,
+     - Not built yet (a known issue in the README). Planned: a forwarded grant takes its grant entry and response slot when its first beat arrives,
        and otherwise it is deferred to the install pass. An io write's COMP is never forwarded.
      - ``grant_snoop_small`` and ``grant_snoop_full``, with one RSP credit, ACKs of core 0
        delayed by 10 to 60 cycles and a ReadUnique of every line by core 1, sent when the
