@@ -61,7 +61,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make mutants` | runs each of the 48 planted faults of `dv/mutants/mutants.tsv` against its test (the faults are deliberate test bugs applied to a copy), and proves a survivor equivalent with its scripts in `dv/mutants/equiv/` |
 | `make formal` | SymbiYosys proofs at the formal build (outside CI) |
 | `make coverage` | the unit tests and the top-level tests of both builds with Verilator line, branch and cover-point coverage, merged and reported per RTL file; the steps of `make ci` without lint, elab and planted faults |
-| `make model` | rumur models of the message protocol with maintenance operations and the io bridge, and of the tag pipe, twelve runs of 4 s to about 4 minutes each (outside CI) |
+| `make model` | rumur models of the message protocol with maintenance operations and the io bridge, and of the tag pipe, twelve runs (outside CI, run times in the known issues) |
 | `make model-faults` | applies each planted fault of `model/faults.tsv` to a copy of its run's model, and every copy must fail its run (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
