@@ -38,11 +38,11 @@ equivalent. The rows M31 to M48 were drawn with
 ``python3 dv/mutants/draw.py --per-unit 2 --seed 2026`` over the register file, credit, quota, token, replacement, maintenance and io units, as ``dv/mutants/README.md`` records.
 
 ``make ci``, run by ``.ci/run`` on a clean clone with an empty HOME and an empty compiler cache,
-took 2,893 s (48.2 minutes) on eight cores shared with one layout run: 789 s up to the top-level
-tests, most of it the unit tests on coverage models (623 s), 694 s for the two top-level lists
-side by side, then the coverage report and about 1,400 s for the 48 planted faults. The planted
-faults' top-level builds are built without coverage, so they no longer find the objects of the
-top-level builds in the compiler cache.
+took 2,812 s (46.9 minutes) on an idle eight-core machine: 898 s up to the top-level tests, most
+of it the unit tests on coverage models (753 s), 718 s for the two top-level lists side by side,
+then about 1,190 s for the coverage report and the 48 planted faults (44 killed, 2 proved
+equivalent, 2 waived). The planted faults build with the coverage flags of the CI tests, so that
+they find the objects of the CI builds in the compiler cache.
 
 Synthesis and layout
 --------------------

@@ -145,4 +145,4 @@ is described in doc/verification.rst.
 | formal | `make formal` fails and runs outside CI, and its whole run was not measured. Five bank invariants (one transaction per line, directory consistency, write outcome, snoop after ACK, MSHR ceiling) and the write half of the grant bound are proved unbounded by k-induction, and were proved again on this tree. `single_writer_a`, `owner_recorded_a`, `inclusion_a` and `response_expected_a` are proved to depth 28 only, because their induction needs lemmas that tie each line's L1 state to the snoop answers, keep bits and grants in flight. The dirty victim write-back (step 29), the dataless CleanUnique grant (step 38) and the losing CleanUnique (not by step 43) lie beyond that depth, and each further step of the bank proof about doubles its run time. The read and credit halves of the N = 40 grant bound end with an induction counterexample, because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds. The bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests. The bounded runs and the corner-case searches were not repeated on this tree |
 | protocol models | each run must finish within 200 s on a loaded machine. `svl2_protocol_all` is replaced by `svl2_protocol_clean_unique_evict` (CleanUnique and Evict without silent drops), which took 975 s of wall time and 156 s of CPU on a machine loaded to about 45, and `svl2_protocol_cmo_io` is cut to one core (15 s). The other runs were not measured again. The maintenance runs are cut to one core with two lines, or several cores on one line, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
 | planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
-| CI time | `make ci` took 48.2 minutes (figure in Building and testing), over the thirty-minute aim, and `make formal`, which belongs in CI, runs outside it because it fails and its bank proof at depth 28 alone takes over an hour. Most of the excess is the planted faults' top-level builds, which miss the compiler cache since the CI tests build coverage models; building the planted faults with the same coverage flags would let them share it, and is not done |
+| CI time | `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache on an idle eight-core machine, took 2,812 s (46.9 minutes), over the thirty-minute aim: 898 s up to the top-level tests, most of it the unit tests on coverage models, 718 s for the two top-level lists side by side, and about 1,190 s for the coverage report and the 48 planted faults. The planted faults now build with the coverage flags of the CI tests, so they share the compiler cache (M07 and M08 alone took 531 s instead of 1,133 s), but with an empty cache most objects are still built once per fault. `make formal`, which belongs in CI, runs outside it because it fails and its bank proof at depth 28 alone takes over an hour |
