@@ -138,7 +138,7 @@ is described in doc/verification.rst.
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, so `make synth` of the full build needs `SYNTH_MEMORY_MAX_BITS=8320`. The line data in one RAM per beat with staging, as the Architecture Reference plans it, is not built (RAM pins and miss path, below) |
 | timing | `make synth` of the full build was last run on the tree before the data RAM pin flops and missed 333 MHz before placement by 1,071 ps, on the unbuffered nets from the S1 arbiter into the tag RAM read address (36 macros per bank) and from the S4 data command into the data RAM enables (60 macros). The data RAM now takes every pin from flops loaded at the edge into S4 from the S3 decision, and the APB read data comes from a flop, so the data unit and the register file meet 333 MHz on their own (figures above). The tag RAM read address is still driven by the S1 arbiter, so the full build still misses the clock on that net. The full build has not been synthesized on this tree |
-| RAM pins and miss path | of the revision in the Architecture Reference, this tree has the data RAM pin flops, the APB read flop with one wait state and the scrub check in S3. Not built yet: the S1 choice a cycle early with the tag RAM pins from flops, fill forwarding, the AR of a miss at allocation with a dirty victim, early credits that name an MSHR, the MSHR line data in RAM and the registered io replay path. A first version of each was written and left out of this tree, because a test that passes here then failed (doc/verification.rst, section Synthesis and layout) |
+| RAM pins and miss path | of the revision in the Architecture Reference, this tree has the data RAM pin flops, the APB read flop with one wait state and the scrub check in S3. Not built yet: the S1 choice a cycle early with the tag RAM pins from flops, fill forwarding, the AR of a miss at allocation with a dirty victim, early credits that name an MSHR, the MSHR line data in RAM and the registered io replay path. A first version of each was written and left out of this tree, because a test that passes here then failed (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
 | area of the pnr build | 241,087 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota, svl2_credit and svl2_snoop have been laid out clean. The first layout of svl2_mem stopped in clock tree synthesis: 3,255 endpoints fed from input ports missed hold by up to 123 ps at the fast corner, and hold repair reached its buffer limit after 5,776 buffers. The port's minimum input delay of 100 ps does not cover the unit's own clock insertion delay, so the SDC needs the clock latency of the flops outside the unit. The MSHR, tag pipe, data and port units have not been laid out |
 | netlist test | `make netlist-test` has not reached a verdict: Verilator 5.052 had not finished elaborating the 241,087-cell netlist with the platform's cell models after 80 minutes, and Icarus cannot read the testbench's package. `make netlist-check` therefore fails, while its X start (`make netlist-xstart`) passes |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
