@@ -11,6 +11,8 @@ rtl/svl2_io_read.sv
 rtl/svl2_io_write.sv
 rtl/svl2_mem.sv
 rtl/svl2_mem_rd.sv
+rtl/svl2_mem_wbuf_table.sv
+rtl/svl2_mem_wbuf_data.sv
 rtl/svl2_mem_wbuf.sv
 rtl/svl2_mshr_pick.sv
 rtl/svl2_mshr_victim.sv
@@ -18,6 +20,8 @@ rtl/svl2_mshr_free.sv
 rtl/svl2_mshr.sv
 rtl/svl2_port.sv
 rtl/svl2_port_bank_arb.sv
+rtl/svl2_port_link_write.sv
+rtl/svl2_port_link_mux.sv
 rtl/svl2_port_link.sv
 rtl/svl2_quota.sv
 rtl/svl2_repl.sv
