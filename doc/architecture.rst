@@ -54,7 +54,7 @@ Units
    * - ``svl2_tagpipe``
      - per bank
      - Tag and directory RAM, stages S1 to S4 and the reset walk. Its parts are the S1 input
-       arbiter with the busy sets (``svl2_tagpipe_arb``), the S3 admission checks
+       arbiter (``svl2_tagpipe_arb``), the S3 admission checks
        (``svl2_tagpipe_admit``), the decision logic (``svl2_tagpipe_decide``), the S4 commands
        to the other units (``svl2_tagpipe_cmd``) and the grant-entry and response-slot counters
        (``svl2_tagpipe_slots``)
@@ -114,19 +114,20 @@ may have read the pending-snoop mask in the cycle that the response cleared it. 
 SNP credits that the L1 has given, in 4-bit counters.
 
 Each bank has its own input arbiter over the heads of the cores' queues. A head is eligible
-when its set is not among the bank's busy sets (the sets in S1 to S4) and the bank reports
+when its set is not among the bank's busy sets (the sets in S1 to S3) and the bank reports
 ``grant_ok`` and ``rsp_ok`` for the core, or only ``rsp_ok`` for a write. The arbiter takes a
 head that has waited more than 32 cycles first, oldest first, then a write before a read, and
-otherwise uses weighted round-robin with a budget of PORT_WEIGHT turns per core and round. Its
-choice is registered and offered to the bank in the next cycle, so a request spends two cycles
-in the port before S1, the first as its flit is written into its queue and the second in the
-arbitration register.
+otherwise uses weighted round-robin with a budget of PORT_WEIGHT turns per core and round. The
+busy sets and the two flags are registers of the bank, so the pick depends only on registered
+state. The pick is offered to the bank in the same cycle, and the bank's ready does not depend
+on it. The round-robin order and the budgets move only when the bank takes the pick. A request
+spends two cycles before S1, the first as its flit is written into its queue and the second in
+the choice cycle of the tag pipe.
 
 In the io build the io bridge is one more read-class requester of each bank's arbiter, after
 the cores, with the weight PORT_WEIGHT[4]. Its head is eligible when the bank reports
-``io_rsp_ok``, the bridge's own response slot, and its set is free. Like a core's write, it
-sits out the pick while its request is offered, so the bridge enters a bank at most every other
-cycle. Its requests carry the line and the byte strobes of a write.
+``io_rsp_ok``, the bridge's own response slot, and its set is free. Its requests carry the line
+and the byte strobes of a write.
 
 Responses and snoops leave each bank through per-core queues. For each core the port picks between
 the two banks' heads round-robin, a whole message at a time, and sends one or two beats against the
@@ -146,6 +147,13 @@ Each bank's pipe starts at most one operation per cycle and never stalls past S1
 Input arbiter
 ~~~~~~~~~~~~~
 
+The arbiter chooses the operation for S1 one cycle ahead of S1, in the choice cycle, which is
+also the cycle in which the port picks its request. The port's pick and the internal
+candidates are merged in that cycle and the result is loaded into the S1 register and the tag
+RAM read address, so the row is read at the end of S1 and is in S2 as if the choice were made
+in S1. A port request therefore takes no extra cycle. An internal pass offered by a registered
+candidate takes one cycle more from its offer to S2 than a choice made in S1 would take.
+
 The candidates, in priority order, are:
 
 1. an MSHR pass from ``svl2_mshr`` (fill, snoop completion, grant, victim read or replay),
@@ -153,26 +161,29 @@ The candidates, in priority order, are:
 3. a scrub from ``svl2_data``,
 4. the port's request.
 
-A candidate whose set is held by an operation in S1 to S4 is skipped, because the tag RAM has no
-bypass. A retry credit pass, which holds no set, competes between the MSHR pass and the
-maintenance step.
+A candidate whose set is held by an operation in S1, S2 or S3 in the choice cycle is skipped,
+because the tag RAM has no bypass. The operation in S4 writes its row at the end of the choice
+cycle, one cycle before the chosen operation reads it, so S4 does not block. A scrub is the
+exception and also waits while its set is in S4. Its line data was read from the data RAM
+before the choice, and a data write in S4 cancels the scrub in that cycle. Every set held in S1
+to S4 is therefore distinct (``one_op_per_set_a``). A retry credit pass, which holds no set,
+competes between the MSHR pass and the maintenance step.
 
-The port is never starved by internal passes. A counter in the pipe counts the internal passes
-that enter S1 since the port last entered, and once it reaches ``PortLossLimit`` (4 in
-``svl2_pkg``) the port goes first whenever it offers an operation. The port's offer must not
-depend on which internal pass enters, so while the port is due the pipe leaves entry 0 of its
-busy-set output empty, and the internal pass enters only if the port has nothing to offer. An
-offered port operation therefore loses S1 at most ``PortLossLimit`` times in a row
-(``port_loss_bound_a``). When an operation that may grant enters S1 it reserves a grant entry and a response slot
-of its core. The pipe keeps a counter of each per core. A grant-entry counter starts at
+The port is never starved by internal passes. A counter in the pipe counts the internal passes that
+enter S1 since the port last entered, and once it reaches ``PortLossLimit`` (4 in ``svl2_pkg``) the
+port goes first whenever it offers an operation. The port checks its own set and slots, so the
+pipe's ready to the port depends only on the internal candidates and the counter. An offered port
+operation loses S1 at most ``PortLossLimit`` times in a row (``port_loss_bound_a``). When an
+operation that may grant is chosen for S1 it reserves a grant entry and a response slot of its core
+in the choice cycle. The pipe keeps a counter of each per core. A grant-entry counter starts at
 ``grant_entries`` and regains an entry on each ACK, and a response-slot counter starts at
-``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation
-that the operation did not use. ``grant_ok`` and ``rsp_ok`` are the counters' non-zero flags.
-Reservations are never held across a miss. A fill whose requester has no free entry or slot
-goes through with no reservation, installs the line and leaves the grant to a later grant pass.
-An operation of the io bridge reserves a response slot from a separate counter of ``rsp_slots``
-and no grant entry, because the bridge holds no presence bit and sends no ACK. Maintenance
-steps reserve nothing.
+``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation that
+the operation did not use. ``grant_ok`` and ``rsp_ok`` are the counters' non-zero flags.
+Reservations are never held across a miss. A fill whose requester has no free entry or slot goes
+through with no reservation, installs the line and leaves the grant to a later grant pass. An
+operation of the io bridge reserves a response slot from a separate counter of ``rsp_slots`` and no
+grant entry, because the bridge holds no presence bit and sends no ACK. Maintenance steps reserve
+nothing.
 
 Stages
 ~~~~~~
@@ -195,11 +206,16 @@ Stages
      - Row write, data command, MSHR command, snoop command, grant-table write, response, write
        outcome to the port and counter updates
 
-Every operation reads the whole row in S1 and writes it whole in S4, so the RAM needs no write
-mask. Two bypasses exist inside the pipe. S3 counts every pooled resource that S4 takes or frees
-in the same cycle (MSHRs, wait entries, tokens and credit reservations), so two operations never
-both take the last one. A waiter that S4 enqueues on a lock that has released since its S3 check
-is replayed at once.
+Every operation reads the whole row in S1 and writes it whole in S4, so the RAM needs no write mask.
+Every macro pin of the tag RAM is driven by a flop with no logic after it. The read address and
+enables are loaded from the choice, and the write address, enables and row are built in S3 and
+loaded at the end of S3, so the row is written at the end of S4. The wrapper keeps one copy of the
+address and enable flops per macro column, and each copy drives only the macros of its column.
+
+Two bypasses exist inside the pipe. S3 counts every pooled resource that S4 takes or frees in the
+same cycle (MSHRs, wait entries, tokens and credit reservations), so two operations never both take
+the last one. A waiter that S4 enqueues on a lock that has released since its S3 check is replayed
+at once.
 
 For timing, S3 does one compare per admission test. The admission inputs (each partition's
 below-minimum and below-ceiling flags, the sum of unused minimums of the other partitions and
@@ -733,8 +749,8 @@ Hit latency budget
      - Port
      - Flit register, request at the head of its read queue
    * - 2
-     - Port
-     - Arbitration register, request offered to the bank
+     - Port and bank
+     - Choice cycle: the port's pick and the tag pipe's choice, loaded into S1
    * - 3
      - S1
      - Tag RAM read
@@ -771,8 +787,13 @@ larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7
 wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo and a fixed
 allowance per tile, and tiles the array by depth and width. The tag and directory RAM and the
 write-back buffer lines are 1R1W on the fakeregfile macros, which have one read and one write port.
-Their write mask is not used, since rows are written whole. The data RAM is single-port on the
-fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
+Their write mask is not used, since rows are written whole. With ``PinFlops`` set, the 1R1W wrapper
+registers every input before the macros, so an access takes effect one cycle after it is presented.
+It then keeps one copy of the address and enable flops per macro column, marked to be kept, so that
+synthesis does not merge the copies into one net that drives every macro. The tag and directory RAM
+is built this way. A reset clears the registered enables, so an access presented in the cycle before
+a reset is dropped. The data RAM is single-port on the fakeram7 macros, which have no write mask,
+and a line is written whole in one data slot.
 
 .. list-table:: RAM arrays per bank
    :header-rows: 1

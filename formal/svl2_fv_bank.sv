@@ -69,8 +69,8 @@ module svl2_fv_bank (
   logic port_op_valid;
   svl2_port_op_t port_op;
   logic port_op_ready;
-  logic [3:0] busy_set_valid;
-  logic [3:0][15:0] busy_set;
+  logic [2:0] busy_set_valid;
+  logic [2:0][15:0] busy_set;
   logic [Cores-1:0] grant_ok;
   logic [Cores-1:0] rsp_ok;
   logic wr_outcome_valid;
@@ -283,7 +283,7 @@ module svl2_fv_bank (
   logic offer_set_busy;
   always_comb begin
     offer_set_busy = 1'b0;
-    for (int unsigned s = 0; s < 4; s++) begin
+    for (int unsigned s = 0; s < 3; s++) begin
       if (busy_set_valid[s] && busy_set[s][0] == offer_set) offer_set_busy = 1'b1;
     end
   end

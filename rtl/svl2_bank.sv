@@ -19,8 +19,8 @@ module svl2_bank
     input  logic                                        port_op_valid_i,
     input  svl2_port_op_t                               port_op_i,
     output logic                                        port_op_ready_o,
-    output logic             [               3:0]       busy_set_valid_o,
-    output logic             [               3:0][15:0] busy_set_o,
+    output logic             [               2:0]       busy_set_valid_o,
+    output logic             [               2:0][15:0] busy_set_o,
     output logic             [     Cfg.cores-1:0]       grant_ok_o,
     output logic             [     Cfg.cores-1:0]       rsp_ok_o,
     output logic                                        wr_outcome_valid_o,
@@ -190,6 +190,9 @@ module svl2_bank
   logic [2:0] stage_set_valid;
   logic [2:0][15:0] stage_set;
 
+  assign busy_set_valid_o = stage_set_valid;
+  assign busy_set_o = stage_set;
+
   // maintenance
   logic [Cfg.mshrs-1:0] victim_keep;
   logic [Cfg.mshrs-1:0] victim_cmo;
@@ -220,8 +223,6 @@ module svl2_bank
       .port_op_valid_i   (port_op_valid_i),
       .port_op_i         (port_op_i),
       .port_op_ready_o   (port_op_ready_o),
-      .busy_set_valid_o  (busy_set_valid_o),
-      .busy_set_o        (busy_set_o),
       .stage_set_valid_o (stage_set_valid),
       .stage_set_o       (stage_set),
       .grant_ok_o        (grant_ok_o),

@@ -71,8 +71,8 @@ module svl2_port #(
     output logic [Cfg.banks-1:0] bank_op_valid_o,
     output svl2_pkg::svl2_port_op_t [Cfg.banks-1:0] bank_op_o,
     input logic [Cfg.banks-1:0] bank_op_ready_i,
-    input logic [Cfg.banks-1:0][3:0] bank_busy_set_valid_i,
-    input logic [Cfg.banks-1:0][3:0][15:0] bank_busy_set_i,
+    input logic [Cfg.banks-1:0][2:0] bank_busy_set_valid_i,
+    input logic [Cfg.banks-1:0][2:0][15:0] bank_busy_set_i,
     input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_grant_ok_i,
     input logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_rsp_ok_i,
     input logic [Cfg.banks-1:0] bank_wr_outcome_valid_i,
@@ -136,8 +136,6 @@ module svl2_port #(
   // bank arbiters
   logic [Banks-1:0][Cores-1:0] arb_rd_valid;
   svl2_bank_req_t [Banks-1:0][Cores-1:0] arb_rd_req;
-  logic [Banks-1:0][Cores-1:0] arb_rd_next_valid;
-  svl2_bank_req_t [Banks-1:0][Cores-1:0] arb_rd_next;
   logic [Banks-1:0][Cores-1:0] arb_rd_pop;
   logic [Banks-1:0][Cores-1:0] arb_wr_valid;
   svl2_port_op_t [Banks-1:0][Cores-1:0] arb_wr_op;
@@ -147,8 +145,6 @@ module svl2_port #(
     for (genvar b = 0; b < Banks; b++) begin : gen_bank
       assign arb_rd_valid[b][c] = link_rd_valid[c][b];
       assign arb_rd_req[b][c] = link_rd_req[c][b];
-      assign arb_rd_next_valid[b][c] = link_rd_next_valid[c][b];
-      assign arb_rd_next[b][c] = link_rd_next[c][b];
       assign link_rd_pop[c][b] = arb_rd_pop[b][c];
       assign arb_wr_valid[b][c] = link_wr_valid[c][b];
       assign arb_wr_op[b][c] = link_wr_op[c][b];
@@ -227,6 +223,10 @@ module svl2_port #(
   svl2_port_op_t [Banks-1:0] io_req;
   logic [Banks-1:0] io_req_issue;
 
+  // the bank arbiters pick from the heads alone
+  logic unused_rd_next;
+  assign unused_rd_next = ^{link_rd_next_valid, link_rd_next};
+
   for (genvar b = 0; b < Banks; b++) begin : gen_arb
     svl2_port_bank_arb #(
         .Cfg(Cfg)
@@ -236,8 +236,6 @@ module svl2_port #(
         .weight_i(port_weight_i[Cores+Cfg.io_enable-1:0]),
         .rd_valid_i(arb_rd_valid[b]),
         .rd_req_i(arb_rd_req[b]),
-        .rd_next_valid_i(arb_rd_next_valid[b]),
-        .rd_next_i(arb_rd_next[b]),
         .rd_pop_o(arb_rd_pop[b]),
         .wr_valid_i(arb_wr_valid[b]),
         .wr_op_i(arb_wr_op[b]),

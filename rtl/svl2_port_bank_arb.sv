@@ -8,11 +8,9 @@ module svl2_port_bank_arb
 
     input logic [Cfg.cores+Cfg.io_enable-1:0][3:0] weight_i,
 
-    // read queues, head and the entry behind it, index = core
+    // read heads, index = core
     input  logic           [Cfg.cores-1:0] rd_valid_i,
     input  svl2_bank_req_t [Cfg.cores-1:0] rd_req_i,
-    input  logic           [Cfg.cores-1:0] rd_next_valid_i,
-    input  svl2_bank_req_t [Cfg.cores-1:0] rd_next_i,
     output logic           [Cfg.cores-1:0] rd_pop_o,
 
     // write heads, index = core
@@ -20,9 +18,9 @@ module svl2_port_bank_arb
     input  svl2_port_op_t [Cfg.cores-1:0] wr_op_i,
     output logic          [Cfg.cores-1:0] wr_issue_o,
 
-    // bank state
-    input logic [          3:0]       busy_set_valid_i,
-    input logic [          3:0][15:0] busy_set_i,
+    // bank state: the sets of s1 to s3, grant entries and response slots
+    input logic [          2:0]       busy_set_valid_i,
+    input logic [          2:0][15:0] busy_set_i,
     input logic [Cfg.cores-1:0]       grant_ok_i,
     input logic [Cfg.cores-1:0]       rsp_ok_i,
 
@@ -32,7 +30,8 @@ module svl2_port_bank_arb
     output logic          io_issue_o,
     input  logic          io_rsp_ok_i,
 
-    // op to the tag pipe
+    // op to the tag pipe, picked in the cycle that the tag pipe chooses its s1 op; ready does
+    // not depend on valid
     output logic          op_valid_o,
     output svl2_port_op_t op_o,
     input  logic          op_ready_i
@@ -44,17 +43,14 @@ module svl2_port_bank_arb
   localparam int unsigned Reqs = Cores + Io;
   localparam int unsigned Cands = 2 * Cores + Io;
   localparam int unsigned IoCand = 2 * Cores;
-  localparam int unsigned CandBits = idx_bits(Cands);
-  localparam int unsigned CoreBits = idx_bits(Cores);
   localparam int unsigned SetBits = idx_bits(Cfg.sets);
   localparam int unsigned BankBits = bank_bits(Cfg.banks);
-  localparam int unsigned BusySlots = 4;
+  localparam int unsigned BusySlots = 3;
   // a head waiting longer than this goes ahead of the weighted order
   localparam int unsigned AgeLimit = 32;
   localparam int unsigned WaitBits = $clog2(AgeLimit + 2);
 
   typedef logic [SetBits-1:0] set_t;
-  typedef logic [CandBits-1:0] cand_t;
 
   function automatic set_t set_of(line_addr_t line);
     return set_t'(line >> BankBits);
@@ -69,16 +65,12 @@ module svl2_port_bank_arb
     return hit;
   endfunction
 
-  // offered op
-  logic op_valid_q;
-  svl2_port_op_t op_q;
-  cand_t op_cand_q;
-  set_t op_set_q;
+  // candidates and their eligibility
   logic [Cands-1:0] op_ok;
-  logic op_eligible;
+  logic [Cands-1:0] head_valid;
+  set_t [Cands-1:0] head_set;
+  logic [Cands-1:0] elig;
   logic accept;
-  logic load;
-  logic [Cands-1:0] in_reg;
   logic [Cands-1:0] taken;
 
   always_comb begin
@@ -91,68 +83,24 @@ module svl2_port_bank_arb
     end
   end
 
-  assign op_eligible = op_valid_q && op_ok[op_cand_q] && !set_busy(op_set_q);
-  assign op_valid_o = op_eligible;
-  assign op_o = op_q;
-  assign accept = op_eligible && op_ready_i;
-
-  // hold an eligible op until taken; replace it as soon as it is no longer eligible
-  assign load = !op_eligible || op_ready_i;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Cands; i++) begin
-      in_reg[i] = op_valid_q && (op_cand_q == cand_t'(i));
-      taken[i]  = accept && in_reg[i];
-    end
-    for (int unsigned c = 0; c < Cores; c++) begin
-      wr_issue_o[c] = taken[c];
-      rd_pop_o[c]   = taken[Cores+c];
-    end
-    io_issue_o = (Io != 0) && taken[Cands-1];
-  end
-
-  // candidate view
-  //
-  // while a core's read is offered, its candidate is the entry behind it, so the core can go
-  // again in the cycle its offered read is taken. if the offered read is dropped instead, the
-  // core sits this pick out to keep its reads in order.
-  logic [Cands-1:0] head_valid;
-  set_t [Cands-1:0] head_set;
-  logic [Cands-1:0] cand_valid;
-  set_t [Cands-1:0] cand_set;
-  svl2_bank_req_t [Cores-1:0] rd_cand;
-  logic [Cands-1:0] elig;
-
   for (genvar c = 0; c < Cores; c++) begin : gen_cand
     assign head_valid[c] = wr_valid_i[c];
     assign head_set[c] = set_of(wr_op_i[c].req.line);
-    assign cand_valid[c] = wr_valid_i[c] && !in_reg[c];
-    assign cand_set[c] = head_set[c];
-
     assign head_valid[Cores+c] = rd_valid_i[c];
     assign head_set[Cores+c] = set_of(rd_req_i[c].line);
-    assign rd_cand[c] = in_reg[Cores+c] ? rd_next_i[c] : rd_req_i[c];
-    assign cand_valid[Cores+c] = in_reg[Cores+c] ? (op_eligible && rd_next_valid_i[c]) :
-        rd_valid_i[c];
-    assign cand_set[Cores+c] = set_of(rd_cand[c].line);
   end
 
-  // io sits out while its op is offered, as a write does
   if (Io != 0) begin : gen_io_cand
     assign head_valid[IoCand] = io_valid_i;
     assign head_set[IoCand]   = set_of(io_op_i.req.line);
-    assign cand_valid[IoCand] = io_valid_i && !in_reg[IoCand];
-    assign cand_set[IoCand]   = head_set[IoCand];
   end else begin : gen_no_io
     logic unused_io;
     assign unused_io = ^{io_valid_i, io_op_i, io_rsp_ok_i};
   end
 
-  // an op taken now puts its set in s1, so that set is left out of this pick
   always_comb begin
     for (int unsigned i = 0; i < Cands; i++) begin
-      elig[i] = cand_valid[i] && op_ok[i] && !set_busy(cand_set[i]) &&
-          !(op_eligible && (op_set_q == cand_set[i]));
+      elig[i] = head_valid[i] && op_ok[i] && !set_busy(head_set[i]);
     end
   end
 
@@ -165,7 +113,7 @@ module svl2_port_bank_arb
   always_comb begin
     for (int unsigned i = 0; i < Cands; i++) begin
       fresh[i] = head_valid[i] && (wait_q[i] == '0);
-      aged[i]  = (wait_q[i] > WaitBits'(AgeLimit)) && !in_reg[i];
+      aged[i]  = (wait_q[i] > WaitBits'(AgeLimit));
     end
   end
 
@@ -250,7 +198,7 @@ module svl2_port_bank_arb
   // a new round starts when no eligible core of the class has budget left
   assign refill = ((class_req & has_budget) == '0);
   assign wrr_req = refill ? class_req : (class_req & has_budget);
-  assign wrr_advance = load && !age_pick && wrr_valid;
+  assign wrr_advance = accept && !age_pick && wrr_valid;
 
   svl2_rr_arb #(
       .Width(Reqs)
@@ -284,7 +232,6 @@ module svl2_port_bank_arb
   // winner and its op
   logic [Cands-1:0] winner;
   logic pick_valid;
-  cand_t winner_idx;
   svl2_port_op_t winner_op;
 
   always_comb begin
@@ -301,40 +248,33 @@ module svl2_port_bank_arb
   assign pick_valid = (elig != '0);
 
   always_comb begin
-    winner_idx = '0;
-    winner_op  = '0;
+    winner_op = '0;
     for (int unsigned c = 0; c < Cores; c++) begin
       if (winner[c]) begin
-        winner_idx = cand_t'(c);
-        winner_op  = winner_op | wr_op_i[c];
+        winner_op = winner_op | wr_op_i[c];
       end
       if (winner[Cores+c]) begin
-        winner_idx = cand_t'(Cores + c);
-        winner_op.req = winner_op.req | rd_cand[c];
+        winner_op.req = winner_op.req | rd_req_i[c];
       end
     end
     if ((Io != 0) && winner[Cands-1]) begin
-      winner_idx = cand_t'(IoCand);
-      winner_op  = io_op_i;
+      winner_op = io_op_i;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_valid_q <= 1'b0;
-      op_cand_q  <= '0;
-      op_set_q   <= '0;
-    end else if (load) begin
-      op_valid_q <= pick_valid;
-      op_cand_q  <= winner_idx;
-      op_set_q   <= set_of(winner_op.req.line);
-    end
-  end
+  assign op_valid_o = pick_valid;
+  assign op_o = winner_op;
+  assign accept = pick_valid && op_ready_i;
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      op_q <= winner_op;
+  always_comb begin
+    for (int unsigned i = 0; i < Cands; i++) begin
+      taken[i] = accept && winner[i];
     end
+    for (int unsigned c = 0; c < Cores; c++) begin
+      wr_issue_o[c] = taken[c];
+      rd_pop_o[c]   = taken[Cores+c];
+    end
+    io_issue_o = (Io != 0) && taken[Cands-1];
   end
 
 `ifndef SYNTHESIS
@@ -346,16 +286,8 @@ module svl2_port_bank_arb
   logic [Cands-1:0] waiting;
   logic [Cands-1:0][7:0] passed_q;
   logic [Cands-1:0][7:0] ready_wait_q;
-  logic withdrawn;
 
-  always_comb begin
-    for (int unsigned i = 0; i < Cands; i++) begin
-      waiting[i] = head_valid[i] && op_ok[i] && !set_busy(head_set[i]);
-    end
-  end
-
-  // an offered op that lost its eligibility was withdrawn by the bank
-  assign withdrawn = op_valid_q && !op_eligible;
+  assign waiting = elig;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,7 +302,7 @@ module svl2_port_bank_arb
         end
         if (!waiting[i] || taken[i]) begin
           ready_wait_q[i] <= '0;
-        end else if (op_ready_i && !withdrawn) begin
+        end else if (op_ready_i) begin
           ready_wait_q[i] <= ready_wait_q[i] + 1'b1;
         end
       end
@@ -404,45 +336,40 @@ module svl2_port_bank_arb
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o |-> !set_busy(
       set_of(op_o.req.line)
   ));
-  offered_set_matches_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_q |-> op_set_q == set_of(
-      op_q.req.line
-  ));
   // the offered op is the head of its queue
-  offered_write_is_head_a :
+  for (genvar c = 0; c < Cores; c++) begin : gen_head_asserts
+    offered_write_is_head_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        winner[c] |-> wr_valid_i[c] && (op_o == wr_op_i[c]));
+    offered_read_is_head_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        winner[Cores+c] |-> rd_valid_i[c] && (op_o.req == rd_req_i[c]));
+    read_offer_has_reservation_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        winner[Cores+c] |-> grant_ok_i[c] && rsp_ok_i[c] && op_o.req.src == requester_t'(c));
+    write_offer_has_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        winner[c] |-> rsp_ok_i[c] && op_o.req.src == requester_t'(c));
+  end
+  // a round-robin grant moves only when its pick is taken
+  wrr_held_until_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_q && (op_cand_q < cand_t'(Cores)) |->
-      wr_valid_i[CoreBits'(op_cand_q)] && (op_q == wr_op_i[CoreBits'(op_cand_q)]));
-  offered_read_is_head_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_q && (op_cand_q >= cand_t'(Cores)) && (int'(op_cand_q) < 2 * Cores) |->
-      rd_valid_i[CoreBits'(op_cand_q-cand_t'(Cores))] &&
-      (op_q.req == rd_req_i[CoreBits'(op_cand_q-cand_t'(Cores))]));
-  // a held op stays exactly as offered
-  held_op_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_o && !op_ready_i |=> op_q == $past(
-      op_q
+      op_valid_o && !op_ready_i && !age_pick |=> $stable(
+      wrr_grant
+  ) || !$stable(
+      wrr_req
   ));
-  read_offer_has_reservation_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_o && (op_cand_q >= cand_t'(Cores)) && (int'(op_cand_q) < 2 * Cores) |->
-      grant_ok_i[op_o.req.src[CoreBits-1:0]] && rsp_ok_i[op_o.req.src[CoreBits-1:0]]);
-  write_offer_has_slot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_o && (op_cand_q < cand_t'(Cores)) |-> rsp_ok_i[op_o.req.src[CoreBits-1:0]]);
 
   // io
   if (Io != 0) begin : gen_io_asserts
     io_offer_is_head_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        op_valid_q && (op_cand_q == cand_t'(IoCand)) |-> io_valid_i && (op_q == io_op_i));
+        winner[IoCand] |-> io_valid_i && (op_o == io_op_i));
     io_offer_has_slot_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        op_valid_o && (op_cand_q == cand_t'(IoCand)) |-> io_rsp_ok_i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) winner[IoCand] |-> io_rsp_ok_i);
     io_offer_is_io_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        op_valid_o && (op_cand_q == cand_t'(IoCand)) |-> op_o.req.src == requester_t'(RequesterIo));
+        winner[IoCand] |-> op_o.req.src == requester_t'(RequesterIo));
   end
 `endif
 

@@ -1,6 +1,8 @@
 module svl2_sram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
+    // every input is registered before the array, so an access takes effect a cycle later
+    parameter bit PinFlops = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
@@ -81,6 +83,8 @@ module svl2_sram_1r1w #(
     logic [  SelectBits-1:0] rd_select_q;
     logic [ PaddedWidth-1:0] wr_data_padded;
     logic [ PaddedWidth-1:0] tile_rd_data   [DepthTiles];
+    logic [  DepthTiles-1:0] rows_rd_enable;
+    logic [  DepthTiles-1:0] rows_wr_enable;
 
     assign tile_rd_addr   = TileAddrBits'(rd_addr_i);
     assign tile_wr_addr   = TileAddrBits'(wr_addr_i);
@@ -94,60 +98,146 @@ module svl2_sram_1r1w #(
       assign wr_select = '0;
     end
 
+    for (genvar row = 0; row < DepthTiles; row++) begin : gen_row_enable
+      logic row_rd_enable;
+      logic row_wr_enable;
+      assign row_rd_enable = rd_en_i && (rd_select == SelectBits'(row));
+      assign row_wr_enable = wr_en_i && (wr_select == SelectBits'(row));
+      assign rows_rd_enable[row] = row_rd_enable;
+      assign rows_wr_enable[row] = row_wr_enable;
+    end
+
+    // macro pins by column
+    logic [  DepthTiles-1:0] pin_rd_enable[WidthTiles];
+    logic [  DepthTiles-1:0] pin_wr_enable[WidthTiles];
+    logic [TileAddrBits-1:0] pin_rd_addr  [WidthTiles];
+    logic [TileAddrBits-1:0] pin_wr_addr  [WidthTiles];
+    logic [ PaddedWidth-1:0] pin_wr_data;
+    logic                    read_fire;
+    logic [  SelectBits-1:0] read_select;
+
+    if (PinFlops) begin : gen_pin_flops
+      logic                  rd_en_q;
+      logic [SelectBits-1:0] rd_select_pin_q;
+
+      // one copy of the address and enables per column, so that each flop drives the macros of
+      // one column only; the keep attribute stops synthesis from merging the copies
+      for (genvar column = 0; column < WidthTiles; column++) begin : gen_column
+        localparam int unsigned Low = column * TileWidth;
+        localparam int unsigned High = (Low + TileWidth < Width) ? Low + TileWidth : Width;
+
+        logic [DepthTiles-1:0] rd_enable_q;
+        logic [DepthTiles-1:0] wr_enable_q;
+
+        (* keep *)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            rd_enable_q <= '0;
+            wr_enable_q <= '0;
+          end else begin
+            rd_enable_q <= rows_rd_enable;
+            wr_enable_q <= rows_wr_enable;
+          end
+        end
+
+        assign pin_rd_enable[column] = rd_enable_q;
+        assign pin_wr_enable[column] = wr_enable_q;
+
+        logic [TileAddrBits-1:0] rd_addr_q;
+        logic [TileAddrBits-1:0] wr_addr_q;
+
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          rd_addr_q <= tile_rd_addr;
+          wr_addr_q <= tile_wr_addr;
+        end
+
+        assign pin_rd_addr[column] = rd_addr_q;
+        assign pin_wr_addr[column] = wr_addr_q;
+
+        always_ff @(posedge clk_i) begin
+          pin_wr_data[High-1:Low] <= wr_data_i[High-1:Low];
+        end
+
+        // padding bits of the last column
+        if (High < Low + TileWidth) begin : gen_pad
+          assign pin_wr_data[Low+TileWidth-1:High] = '0;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_en_q <= 1'b0;
+          rd_select_pin_q <= '0;
+        end else begin
+          rd_en_q <= rd_en_i;
+          rd_select_pin_q <= rd_select;
+        end
+      end
+
+      assign read_fire   = rd_en_q;
+      assign read_select = rd_select_pin_q;
+    end else begin : gen_pin_direct
+      for (genvar column = 0; column < WidthTiles; column++) begin : gen_column
+        assign pin_rd_enable[column] = rows_rd_enable;
+        assign pin_wr_enable[column] = rows_wr_enable;
+        assign pin_rd_addr[column]   = tile_rd_addr;
+        assign pin_wr_addr[column]   = tile_wr_addr;
+      end
+      assign pin_wr_data = wr_data_padded;
+      assign read_fire   = rd_en_i;
+      assign read_select = rd_select;
+    end
+
     // depth mux select, held from the read to the data
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_select_q <= '0;
-      end else if (rd_en_i) begin
-        rd_select_q <= rd_select;
+      end else if (read_fire) begin
+        rd_select_q <= read_select;
       end
     end
 
     assign rd_data_o = tile_rd_data[rd_select_q][Width-1:0];
 
     for (genvar row = 0; row < DepthTiles; row++) begin : gen_row
-      logic row_rd_enable;
-      logic row_wr_enable;
-      assign row_rd_enable = rd_en_i && (rd_select == SelectBits'(row));
-      assign row_wr_enable = wr_en_i && (wr_select == SelectBits'(row));
-
       for (genvar column = 0; column < WidthTiles; column++) begin : gen_column
         localparam int unsigned Low = column * TileWidth;
 
         if (Kind == Regfile128x64) begin : gen_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk_i),
-              .ren_in   (row_rd_enable),
-              .raddr_in (tile_rd_addr),
+              .ren_in   (pin_rd_enable[column][row]),
+              .raddr_in (pin_rd_addr[column]),
               .rdata_out(tile_rd_data[row][Low+:TileWidth]),
               .wclk     (clk_i),
-              .wen_in   (row_wr_enable),
-              .waddr_in (tile_wr_addr),
-              .wdata_in (wr_data_padded[Low+:TileWidth]),
+              .wen_in   (pin_wr_enable[column][row]),
+              .waddr_in (pin_wr_addr[column]),
+              .wdata_in (pin_wr_data[Low+:TileWidth]),
               .wmask_in ({TileWidth{1'b1}})
           );
         end else if (Kind == Regfile64x64) begin : gen_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
-              .ren_in   (row_rd_enable),
-              .raddr_in (tile_rd_addr),
+              .ren_in   (pin_rd_enable[column][row]),
+              .raddr_in (pin_rd_addr[column]),
               .rdata_out(tile_rd_data[row][Low+:TileWidth]),
               .wclk     (clk_i),
-              .wen_in   (row_wr_enable),
-              .waddr_in (tile_wr_addr),
-              .wdata_in (wr_data_padded[Low+:TileWidth]),
+              .wen_in   (pin_wr_enable[column][row]),
+              .waddr_in (pin_wr_addr[column]),
+              .wdata_in (pin_wr_data[Low+:TileWidth]),
               .wmask_in ({TileWidth{1'b1}})
           );
         end else if (Kind == Regfile32x46) begin : gen_32x46
           fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
-              .ren_in   (row_rd_enable),
-              .raddr_in (tile_rd_addr),
+              .ren_in   (pin_rd_enable[column][row]),
+              .raddr_in (pin_rd_addr[column]),
               .rdata_out(tile_rd_data[row][Low+:TileWidth]),
               .wclk     (clk_i),
-              .wen_in   (row_wr_enable),
-              .waddr_in (tile_wr_addr),
-              .wdata_in (wr_data_padded[Low+:TileWidth]),
+              .wen_in   (pin_wr_enable[column][row]),
+              .waddr_in (pin_wr_addr[column]),
+              .wdata_in (pin_wr_data[Low+:TileWidth]),
               .wmask_in ({TileWidth{1'b1}})
           );
         end
@@ -157,18 +247,47 @@ module svl2_sram_1r1w #(
   end else begin : gen_model
     // a read and a write of one address in one cycle return the old data;
     // testbenches reach the storage as gen_model.mem_q
-    logic [Width-1:0] mem_q     [Depth];
-    logic [Width-1:0] rd_data_q;
+    logic [   Width-1:0] mem_q       [Depth];
+    logic [   Width-1:0] rd_data_q;
+    logic                pin_rd_en;
+    logic [AddrBits-1:0] pin_rd_addr;
+    logic                pin_wr_en;
+    logic [AddrBits-1:0] pin_wr_addr;
+    logic [   Width-1:0] pin_wr_data;
+
+    if (PinFlops) begin : gen_pin_flops
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pin_rd_en <= 1'b0;
+          pin_wr_en <= 1'b0;
+        end else begin
+          pin_rd_en <= rd_en_i;
+          pin_wr_en <= wr_en_i;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        pin_rd_addr <= rd_addr_i;
+        pin_wr_addr <= wr_addr_i;
+        pin_wr_data <= wr_data_i;
+      end
+    end else begin : gen_pin_direct
+      assign pin_rd_en   = rd_en_i;
+      assign pin_rd_addr = rd_addr_i;
+      assign pin_wr_en   = wr_en_i;
+      assign pin_wr_addr = wr_addr_i;
+      assign pin_wr_data = wr_data_i;
+    end
 
     always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
+      if (pin_wr_en) begin
+        mem_q[pin_wr_addr] <= pin_wr_data;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
+      if (pin_rd_en) begin
+        rd_data_q <= mem_q[pin_rd_addr];
       end
     end
 

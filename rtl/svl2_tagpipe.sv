@@ -19,11 +19,7 @@ module svl2_tagpipe #(
     input  svl2_pkg::svl2_port_op_t                       port_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                          port_op_ready_o,
-    // index 0 is the mshr or scrub op entering s1 this cycle (combinational, never
-    // the port op, so it does not depend on port_op_valid_i); 1 to 3 are s2 to s4
-    output logic                    [          3:0]       busy_set_valid_o,
-    output logic                    [          3:0][15:0] busy_set_o,
-    // the sets of s2 to s4 alone, registered, for the mshr unit's offer
+    // the sets of s1 to s3, registered, for the port's pick and the mshr unit's offer
     output logic                    [          2:0]       stage_set_valid_o,
     output logic                    [          2:0][15:0] stage_set_o,
     output logic                    [Cfg.cores-1:0]       grant_ok_o,
@@ -125,8 +121,8 @@ module svl2_tagpipe #(
   localparam int unsigned PlruBits = Cfg.ways - 1;
   localparam int unsigned CoreBits = 2;
   localparam int unsigned PartBits = idx_bits(Cfg.partitions);
-  // s2 to s4, the stages that hold a set
-  localparam int unsigned Stages = 3;
+  // s1 to s4, the stages that hold a set
+  localparam int unsigned Stages = 4;
 
   typedef struct packed {
     logic [TagBits-1:0]   tag;
@@ -223,6 +219,10 @@ module svl2_tagpipe #(
   logic                                    init_done_q;
   logic       [  SetBits-1:0]              walk_set_q;
 
+  logic                                    s1_valid_q;
+  pipe_op_t                                s1_op_q;
+  svl2_line_t                              s1_line_q;
+  logic       [LineBytes-1:0]              s1_strb_q;
   logic                                    s2_valid_q;
   pipe_op_t                                s2_op_q;
   svl2_line_t                              s2_line_q;
@@ -242,29 +242,29 @@ module svl2_tagpipe #(
   logic                                    s4_valid_q;
   pipe_op_t                                s4_op_q;
   svl2_line_t                              s4_line_q;
-  tag_row_t                                s4_row_q;
   logic       [  WayBits-1:0]              s4_way_q;
   way_entry_t                              s4_entry_q;
   decision_t                               s4_dec_q;
 
-  // input arbiter, s1
+  // input arbiter, one cycle ahead of s1
   logic       [Cfg.cores-1:0]              grant_ok;
   logic       [Cfg.cores-1:0]              rsp_ok;
   logic                                    io_rsp_ok;
   logic       [   Stages-1:0]              stage_hold;
   logic       [   Stages-1:0][SetBits-1:0] stage_set;
-  logic                                    s1_valid;
-  pipe_op_t                                s1_op;
-  svl2_line_t                              s1_line;
-  logic       [LineBytes-1:0]              s1_strb;
+  logic                                    choice_valid;
+  pipe_op_t                                choice_op;
+  svl2_line_t                              choice_line;
+  logic       [LineBytes-1:0]              choice_strb;
 
   // a credit pass holds no set
   assign stage_hold = {
     s4_valid_q && s4_op_q.kind != OP_CREDIT,
     s3_valid_q && s3_op_q.kind != OP_CREDIT,
-    s2_valid_q && s2_op_q.kind != OP_CREDIT
+    s2_valid_q && s2_op_q.kind != OP_CREDIT,
+    s1_valid_q && s1_op_q.kind != OP_CREDIT
   };
-  assign stage_set = {s4_op_q.set, s3_op_q.set, s2_op_q.set};
+  assign stage_set = {s4_op_q.set, s3_op_q.set, s2_op_q.set, s1_op_q.set};
 
   svl2_tagpipe_arb #(
       .Cfg      (Cfg),
@@ -298,19 +298,16 @@ module svl2_tagpipe #(
       .io_rsp_ok_i     (io_rsp_ok),
       .stage_hold_i    (stage_hold),
       .stage_set_i     (stage_set),
-      .busy_set_valid_o(busy_set_valid_o),
-      .busy_set_o      (busy_set_o),
-      .s1_valid_o      (s1_valid),
-      .s1_op_o         (s1_op),
-      .s1_line_o       (s1_line),
-      .s1_strb_o       (s1_strb)
+      .choice_valid_o  (choice_valid),
+      .choice_op_o     (choice_op),
+      .choice_line_o   (choice_line),
+      .choice_strb_o   (choice_strb)
   );
 
-  // kept apart from busy_set_o, whose entry 0 depends on the offered mshr op
   always_comb begin
-    stage_set_valid_o = stage_hold;
+    stage_set_valid_o = stage_hold[Stages-2:0];
     stage_set_o = '0;
-    for (int unsigned s = 0; s < Stages; s++) begin
+    for (int unsigned s = 0; s < Stages - 1; s++) begin
       stage_set_o[s] = 16'(stage_set[s]);
     end
   end
@@ -331,24 +328,25 @@ module svl2_tagpipe #(
   assign init_done_o = init_done_q;
 
   // tag and directory ram
+  //
+  // every macro pin comes from a flop in the wrapper, so the read address is the choice and the
+  // row of s4 is built in s3. The row is written at the end of s4 as before, and the op chosen
+  // in that cycle reads it a cycle later.
   logic     [$bits(tag_row_t)-1:0] ram_rd_data;
   logic                            ram_wr_en;
   logic     [         SetBits-1:0] ram_wr_addr;
   tag_row_t                        ram_wr_row;
-  tag_row_t                        s4_new_row;
-
-  assign ram_wr_en   = !init_done_q || (s4_valid_q && (s4_dec_q.upd_en || s4_dec_q.touch));
-  assign ram_wr_addr = init_done_q ? s4_op_q.set : walk_set_q;
-  assign ram_wr_row  = init_done_q ? s4_new_row : '0;
+  tag_row_t                        s3_new_row;
 
   svl2_sram_1r1w #(
-      .Depth(Cfg.sets),
-      .Width($bits(tag_row_t))
+      .Depth   (Cfg.sets),
+      .Width   ($bits(tag_row_t)),
+      .PinFlops(1'b1)
   ) u_tag_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (s1_valid),
-      .rd_addr_i(s1_op.set),
+      .rd_en_i  (choice_valid),
+      .rd_addr_i(choice_op.set),
       .rd_data_o(ram_rd_data),
       .wr_en_i  (ram_wr_en),
       .wr_addr_i(ram_wr_addr),
@@ -365,7 +363,7 @@ module svl2_tagpipe #(
   logic     [ WayBits-1:0] s2_victim;
   logic                    s2_victim_ok;
   logic     [ WayBits-1:0] s2_way;
-  logic     [PlruBits-1:0] s4_touch_plru;
+  logic     [PlruBits-1:0] s3_touch_plru;
 
   assign s2_row = tag_row_t'(ram_rd_data);
   assign s2_allowed = part_ways_i[s2_op_q.req.part[PartBits-1:0]];
@@ -394,9 +392,9 @@ module svl2_tagpipe #(
       .pinned_i      (pin_ways_i),
       .victim_o      (s2_victim),
       .victim_ok_o   (s2_victim_ok),
-      .touch_plru_i  (s4_row_q.plru),
-      .touch_way_i   (s4_way_q),
-      .touch_plru_o  (s4_touch_plru),
+      .touch_plru_i  (s3_row_q.plru),
+      .touch_way_i   (s3_way_q),
+      .touch_plru_o  (s3_touch_plru),
       .occ_inc_i     (s4_valid_q && s4_dec_q.occ_inc),
       .occ_inc_part_i(s4_op_q.req.part),
       .occ_dec_i     (s4_valid_q && s4_dec_q.occ_dec),
@@ -571,12 +569,29 @@ module svl2_tagpipe #(
     s3_dec.upd_entry = s3_new_entry;
   end
 
+  // s3: row for s4 to write
+  always_comb begin
+    s3_new_row = s3_row_q;
+    if (s3_dec.upd_en) begin
+      s3_new_row.ways[s3_way_q] = s3_new_entry;
+    end
+    if (s3_dec.touch) begin
+      s3_new_row.plru = s3_touch_plru;
+    end
+  end
+
+  assign ram_wr_en   = !init_done_q || (s3_valid_q && (s3_dec.upd_en || s3_dec.touch));
+  assign ram_wr_addr = init_done_q ? s3_op_q.set : walk_set_q;
+  assign ram_wr_row  = init_done_q ? s3_new_row : '0;
+
   // pipe registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
+      s1_op_q <= '0;
       s2_op_q <= '0;
       s3_op_q <= '0;
       s4_op_q <= '0;
@@ -590,11 +605,15 @@ module svl2_tagpipe #(
       s4_entry_q <= '0;
       s4_dec_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid;
+      s1_valid_q <= choice_valid;
+      s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
-      if (s1_valid) begin
-        s2_op_q <= s1_op;
+      if (choice_valid) begin
+        s1_op_q <= choice_op;
+      end
+      if (s1_valid_q) begin
+        s2_op_q <= s1_op_q;
       end
       if (s2_valid_q) begin
         s3_op_q <= s2_op_next;
@@ -616,8 +635,11 @@ module svl2_tagpipe #(
 
   // rows and line data are payload
   always_ff @(posedge clk_i) begin
-    if (s1_valid) begin
-      s2_line_q <= s1_line;
+    if (choice_valid) begin
+      s1_line_q <= choice_line;
+    end
+    if (s1_valid_q) begin
+      s2_line_q <= s1_line_q;
     end
     if (s2_valid_q) begin
       s3_line_q <= s2_op_q.io_fetch ? io_fetch_line_i : s2_line_q;
@@ -625,31 +647,22 @@ module svl2_tagpipe #(
     end
     if (s3_valid_q) begin
       s4_line_q <= s3_line_q;
-      s4_row_q  <= s3_row_q;
     end
   end
 
   // io write strobes
   always_ff @(posedge clk_i) begin
-    if (s1_valid) begin
-      s2_strb_q <= s1_strb;
+    if (choice_valid) begin
+      s1_strb_q <= choice_strb;
+    end
+    if (s1_valid_q) begin
+      s2_strb_q <= s1_strb_q;
     end
     if (s2_valid_q) begin
       s3_strb_q <= s2_op_q.io_fetch ? io_fetch_strb_i : s2_strb_q;
     end
     if (s3_valid_q) begin
       s4_strb_q <= s3_strb_q;
-    end
-  end
-
-  // s4: row write
-  always_comb begin
-    s4_new_row = s4_row_q;
-    if (s4_dec_q.upd_en) begin
-      s4_new_row.ways[s4_way_q] = s4_dec_q.upd_entry;
-    end
-    if (s4_dec_q.touch) begin
-      s4_new_row.plru = s4_touch_plru;
     end
   end
 
@@ -706,8 +719,8 @@ module svl2_tagpipe #(
   ) u_slots (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .s1_valid_i  (s1_valid),
-      .s1_op_i     (s1_op),
+      .s1_valid_i  (choice_valid),
+      .s1_op_i     (choice_op),
       .s4_valid_i  (s4_valid_q),
       .s4_op_i     (s4_op_q),
       .s4_grant_i  (s4_dec_q.grant),
@@ -725,17 +738,14 @@ module svl2_tagpipe #(
   assign io_rsp_ok_o = io_rsp_ok;
 
 `ifndef SYNTHESIS
-  logic s2_holds_set_a;
-  logic s3_holds_set_a;
-  logic s4_holds_set_a;
-  assign s2_holds_set_a = s2_valid_q && s2_op_q.kind != OP_CREDIT;
-  assign s3_holds_set_a = s3_valid_q && s3_op_q.kind != OP_CREDIT;
-  assign s4_holds_set_a = s4_valid_q && s4_op_q.kind != OP_CREDIT;
-  one_op_per_set_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s2_holds_set_a && s3_holds_set_a && s2_op_q.set == s3_op_q.set) &&
-      !(s2_holds_set_a && s4_holds_set_a && s2_op_q.set == s4_op_q.set) &&
-      !(s3_holds_set_a && s4_holds_set_a && s3_op_q.set == s4_op_q.set));
+  // the op in s4 was in s3 when the op now in s1 was chosen, so s1 to s4 hold distinct sets
+  for (genvar i = 0; i < Stages; i++) begin : gen_set_a
+    for (genvar j = i + 1; j < Stages; j++) begin : gen_pair
+      one_op_per_set_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(stage_hold[i] && stage_hold[j] && stage_set[i] == stage_set[j]));
+    end
+  end
   completion_hits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_op_q.kind == OP_SNPDONE || s3_op_q.kind == OP_GRANT) |-> s3_hit_q);

@@ -5,13 +5,14 @@ module svl2_tagpipe_arb #(
     localparam int unsigned SetBits = svl2_pkg::idx_bits(Cfg.sets),
     localparam int unsigned WayBits = svl2_pkg::idx_bits(Cfg.ways),
     localparam int unsigned MshrBits = svl2_pkg::idx_bits(Cfg.mshrs),
-    localparam int unsigned Stages = 3
+    localparam int unsigned Stages = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
 
-    // port; strb is read only by io writes
+    // port, offered only on a set out of s1 to s3 and with its grant entry and response slot
+    // free; strb is read only by io writes
     input  logic                    port_op_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  svl2_pkg::svl2_port_op_t port_op_i,
@@ -50,17 +51,15 @@ module svl2_tagpipe_arb #(
     input logic [Cfg.cores-1:0] rsp_ok_i,
     input logic                 io_rsp_ok_i,
 
-    // sets held by s2 to s4; index 0 of the busy sets is the internal op entering s1
-    input  logic [Stages-1:0]              stage_hold_i,
-    input  logic [Stages-1:0][SetBits-1:0] stage_set_i,
-    output logic [  Stages:0]              busy_set_valid_o,
-    output logic [  Stages:0][       15:0] busy_set_o,
+    // sets held by s1 to s4
+    input logic [Stages-1:0]              stage_hold_i,
+    input logic [Stages-1:0][SetBits-1:0] stage_set_i,
 
-    // s1 op
-    output logic                                           s1_valid_o,
-    output pipe_op_t                                       s1_op_o,
-    output svl2_pkg::svl2_line_t                           s1_line_o,
-    output logic                 [svl2_pkg::LineBytes-1:0] s1_strb_o
+    // op chosen for s1
+    output logic                                           choice_valid_o,
+    output pipe_op_t                                       choice_op_o,
+    output svl2_pkg::svl2_line_t                           choice_line_o,
+    output logic                 [svl2_pkg::LineBytes-1:0] choice_strb_o
 );
 
 
@@ -85,11 +84,16 @@ module svl2_tagpipe_arb #(
     return line;
   endfunction
 
-  function automatic logic set_busy(logic [SetBits-1:0] set);
+  // the op chosen now reads its row at the end of the next cycle, after the op in s4 has written
+  // it, so s4 is left out. A scrub also waits for s4, because its line data was read before the
+  // choice and a data write in s4 would cancel it.
+  function automatic logic set_busy(logic [SetBits-1:0] set, logic with_s4);
     logic busy;
     busy = 1'b0;
     for (int unsigned s = 0; s < Stages; s++) begin
-      busy |= stage_hold_i[s] && stage_set_i[s] == set;
+      if (s < Stages - 1 || with_s4) begin
+        busy |= stage_hold_i[s] && stage_set_i[s] == set;
+      end
     end
     return busy;
   endfunction
@@ -123,11 +127,10 @@ module svl2_tagpipe_arb #(
   logic                        take_cmo;
   logic                        mshr_credit;
   logic                        credit_pass_slot;
-  logic                        port_credit;
   logic                        mshr_ok;
   logic                        credit_pass_ok;
   logic                        scrub_ok;
-  logic                        port_ok;
+  logic                        internal_ok;
   logic                        take_mshr;
   logic                        take_credit;
   logic                        take_scrub;
@@ -241,8 +244,9 @@ module svl2_tagpipe_arb #(
   end
 
   // mshr op, then maintenance step, then credit pass, then scrub, then port; an op on a set in
-  // s2 to s4 waits. After PortLossLimit internal passes in a row the port goes first when it
-  // has an op.
+  // s1 to s3 waits. After PortLossLimit internal passes in a row the port goes first when it
+  // has an op. The port has checked its own set and slots, so its ready does not depend on its
+  // op.
   assign mshr_credit = mshr_cand.is_io ? io_slot_ok(
       mshr_cand.rsv_rsp
   ) : credit_ok(
@@ -253,30 +257,24 @@ module svl2_tagpipe_arb #(
   ) : credit_ok(
       credit_cand.core, 1'b0, credit_cand.rsv_rsp
   );
-  assign port_credit = port_cand.is_io ? io_slot_ok(
-      port_cand.rsv_rsp
-  ) : credit_ok(
-      port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp
-  );
-  assign mshr_ok = init_done_i && mshr_op_valid_i && !set_busy(mshr_cand.set) && mshr_credit;
+  assign mshr_ok = init_done_i && mshr_op_valid_i && !set_busy(mshr_cand.set, 1'b0) && mshr_credit;
   assign credit_pass_ok = init_done_i && credit_valid_i && credit_pass_slot;
-  assign scrub_ok = init_done_i && scrub_valid_i && !set_busy(scrub_cand.set);
-  assign port_ok = init_done_i && port_op_valid_i && !set_busy(port_cand.set) && port_credit;
-  assign cmo_ok = init_done_i && cmo_step_valid_i && !set_busy(cmo_cand.set);
+  assign scrub_ok = init_done_i && scrub_valid_i && !set_busy(scrub_cand.set, 1'b1);
+  assign cmo_ok = init_done_i && cmo_step_valid_i && !set_busy(cmo_cand.set, 1'b0);
+  assign internal_ok = mshr_ok || cmo_ok || credit_pass_ok || scrub_ok;
   assign port_due = (port_loss_q == PortLossBits'(PortLossLimit));
-  assign port_first = port_due && port_ok;
+  assign port_first = port_due && port_op_valid_i;
   assign take_mshr = mshr_ok && !port_first;
   assign take_cmo = cmo_ok && !mshr_ok && !port_first;
   assign take_credit = credit_pass_ok && !mshr_ok && !cmo_ok && !port_first;
   assign take_scrub = scrub_ok && !mshr_ok && !cmo_ok && !credit_pass_ok && !port_first;
-  assign take_port = port_ok &&
-      (port_first || (!mshr_ok && !cmo_ok && !credit_pass_ok && !scrub_ok));
+  assign port_op_ready_o = init_done_i && (port_due || !internal_ok);
+  assign take_port = port_op_valid_i && port_op_ready_o;
   assign mshr_op_ready_o = take_mshr;
   assign cmo_step_ready_o = take_cmo;
   assign credit_ready_o = take_credit;
   assign scrub_ready_o = take_scrub;
-  assign port_op_ready_o = take_port;
-  assign s1_valid_o = take_mshr || take_cmo || take_credit || take_scrub || take_port;
+  assign choice_valid_o = take_mshr || take_cmo || take_credit || take_scrub || take_port;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,64 +292,59 @@ module svl2_tagpipe_arb #(
 
   always_comb begin
     if (take_mshr) begin
-      s1_op_o   = mshr_cand;
-      s1_line_o = mshr_op_i.line_data;
+      choice_op_o   = mshr_cand;
+      choice_line_o = mshr_op_i.line_data;
     end else if (take_cmo) begin
-      s1_op_o   = cmo_cand;
-      s1_line_o = '0;
+      choice_op_o   = cmo_cand;
+      choice_line_o = '0;
     end else if (take_credit) begin
-      s1_op_o   = credit_cand;
-      s1_line_o = '0;
+      choice_op_o   = credit_cand;
+      choice_line_o = '0;
     end else if (take_scrub) begin
-      s1_op_o   = scrub_cand;
-      s1_line_o = scrub_line_i;
+      choice_op_o   = scrub_cand;
+      choice_line_o = scrub_line_i;
     end else begin
-      s1_op_o   = port_cand;
-      s1_line_o = port_op_i.line_data;
+      choice_op_o   = port_cand;
+      choice_line_o = port_op_i.line_data;
     end
   end
 
   // io write strobes travel beside the line
-  assign s1_strb_o = (take_port && port_cand.kind == OP_IO_WRITE) ? port_op_i.strb : '0;
-
-  // busy sets
-  // While the port is due, entry 0 is left empty so that the port's offer does not depend on
-  // the internal op, which then enters only if the port has nothing to offer.
-  always_comb begin
-    busy_set_valid_o = {
-      stage_hold_i, !port_due && (mshr_ok || cmo_ok || (scrub_ok && !credit_pass_ok))
-    };
-    busy_set_o = '0;
-    if (mshr_ok) begin
-      busy_set_o[0] = 16'(mshr_cand.set);
-    end else if (cmo_ok) begin
-      busy_set_o[0] = 16'(cmo_cand.set);
-    end else begin
-      busy_set_o[0] = 16'(scrub_cand.set);
-    end
-    for (int unsigned s = 0; s < Stages; s++) begin
-      busy_set_o[s+1] = 16'(stage_set_i[s]);
-    end
-  end
+  assign choice_strb_o = (take_port && port_cand.kind == OP_IO_WRITE) ? port_op_i.strb : '0;
 
 `ifndef SYNTHESIS
   // port arbitration bound: a port op that could enter loses s1 at most PortLossLimit times
+  logic port_ok_a;
   logic [PortLossBits:0] port_lost_a;
+  assign port_ok_a = init_done_i && port_op_valid_i;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_lost_a <= '0;
     end else if (take_port) begin
       port_lost_a <= '0;
-    end else if (port_ok && port_lost_a <= (PortLossBits + 1)'(PortLossLimit)) begin
+    end else if (port_ok_a && port_lost_a <= (PortLossBits + 1)'(PortLossLimit)) begin
       port_lost_a <= port_lost_a + 1'b1;
     end
   end
   port_loss_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      port_ok |-> port_lost_a < (PortLossBits + 1)'(PortLossLimit) || take_port);
+      port_ok_a |-> port_lost_a < (PortLossBits + 1)'(PortLossLimit) || take_port);
+
+  // the port's own checks, made on the same registered state
+  port_set_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_op_valid_i |-> !set_busy(
+      port_cand.set, 1'b0
+  ));
+  port_slot_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_op_valid_i |-> (port_cand.is_io ? io_slot_ok(
+      port_cand.rsv_rsp
+  ) : credit_ok(
+      port_cand.core, port_cand.rsv_grant, port_cand.rsv_rsp
+  )));
 
   no_op_before_init_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !s1_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !choice_valid_o);
 
   // maintenance steps
   localparam int unsigned CmoStepGap = 8;
@@ -377,10 +370,10 @@ module svl2_tagpipe_arb #(
   // io
   io_takes_no_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid_o && s1_op_o.is_io |-> !s1_op_o.rsv_grant && !s1_op_o.is_core);
+      choice_valid_o && choice_op_o.is_io |-> !choice_op_o.rsv_grant && !choice_op_o.is_core);
   io_only_in_io_build_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid_o |-> (Cfg.io_enable != 0) || !s1_op_o.is_io);
+      choice_valid_o |-> (Cfg.io_enable != 0) || !choice_op_o.is_io);
 `endif
 
 endmodule

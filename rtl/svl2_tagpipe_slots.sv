@@ -5,7 +5,7 @@ module svl2_tagpipe_slots #(
     input logic clk_i,
     input logic rst_ni,
 
-    // reserved in s1, given back in s4 when unused
+    // reserved when the op is chosen for s1, given back in s4 when unused
     input logic     s1_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input pipe_op_t s1_op_i,

@@ -153,8 +153,8 @@ module svl2_top
   logic [Cfg.banks-1:0] bank_op_valid;
   svl2_port_op_t [Cfg.banks-1:0] bank_op;
   logic [Cfg.banks-1:0] bank_op_ready;
-  logic [Cfg.banks-1:0][3:0] bank_busy_set_valid;
-  logic [Cfg.banks-1:0][3:0][15:0] bank_busy_set;
+  logic [Cfg.banks-1:0][2:0] bank_busy_set_valid;
+  logic [Cfg.banks-1:0][2:0][15:0] bank_busy_set;
   logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_grant_ok;
   logic [Cfg.banks-1:0][Cfg.cores-1:0] bank_rsp_ok;
   logic [Cfg.banks-1:0] bank_wr_outcome_valid;

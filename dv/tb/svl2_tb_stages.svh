@@ -27,11 +27,11 @@ endfunction
 
 function automatic void print_stages(string what);
   $display("stages %s: %0d hits, cycles as p50 / p99 / max", what, stage_total.size());
-  $display("  link and port queue, REQ to offer at s1 : %0d / %0d / %0d", percentile(stage_link, 500),
+  $display("  link and port queue, REQ to offer       : %0d / %0d / %0d", percentile(stage_link, 500),
            percentile(stage_link, 990), percentile(stage_link, 1000));
-  $display("  s1 arbitration, offer to entry          : %0d / %0d / %0d", percentile(stage_arb, 500),
+  $display("  s1 choice, offer to take                : %0d / %0d / %0d", percentile(stage_arb, 500),
            percentile(stage_arb, 990), percentile(stage_arb, 1000));
-  $display("  s1 to s4                                : %0d / %0d / %0d", percentile(stage_pipe, 500),
+  $display("  take to s4                              : %0d / %0d / %0d", percentile(stage_pipe, 500),
            percentile(stage_pipe, 990), percentile(stage_pipe, 1000));
   $display("  s4 to first RSP beat                    : %0d / %0d / %0d", percentile(stage_rsp, 500),
            percentile(stage_rsp, 990), percentile(stage_rsp, 1000));
@@ -54,8 +54,9 @@ always @(posedge clk) begin
         core_rsp[0].op inside {RSP_GRANT_S, RSP_GRANT_E}) begin
       stage_stamp_t s;
       s = stage_stamps[int'(core_rsp[0].txn)];
-      // a hit is granted in the s4 of the pass that took it from the port
-      if (l1[0].sample_hits && s.entered && s.granted && s.grant - s.enter == 3) begin
+      // a hit is granted in the s4 of the pass that took it from the port, four cycles after
+      // the choice
+      if (l1[0].sample_hits && s.entered && s.granted && s.grant - s.enter == 4) begin
         stage_link.push_back(s.offer - s.req);
         stage_arb.push_back(s.enter - s.offer);
         stage_pipe.push_back(s.grant - s.enter);
@@ -161,7 +162,7 @@ end
 
 // Cycles in which core 0's read head waits in a bank's arbiter, by what holds it; diagnostic
 // only, for the latency tests.
-localparam int HeadCauses = 8;
+localparam int HeadCauses = 7;
 longint head_cause[HeadCauses];
 
 function automatic void clear_head_causes();
@@ -169,9 +170,9 @@ function automatic void clear_head_causes();
 endfunction
 
 function automatic void print_head_causes();
-  string names[HeadCauses] = '{"offered, not taken by s1", "no grant entry or response slot",
-                               "set busy", "behind its own offered read", "an aged head first",
-                               "a write taken", "another read taken", "taken"};
+  string names[HeadCauses] = '{"picked, not taken by s1", "no grant entry or response slot",
+                               "set busy", "an aged head first", "a write picked",
+                               "another read picked", "taken"};
   $display("core 0 read heads, cycles by cause, both banks");
   for (int i = 0; i < HeadCauses; i++) $display("  %-32s : %0d", names[i], head_cause[i]);
 endfunction
@@ -180,16 +181,13 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_head_cause
   always @(posedge clk) begin
     if (rst_n && models_ready && l1[0].sample_hits &&
         dut.u_port.gen_arb[b].u_arb.head_valid[Cfg.cores]) begin
-      if (dut.u_port.gen_arb[b].u_arb.in_reg[Cfg.cores]) begin
-        if (dut.u_port.gen_arb[b].u_arb.taken[Cfg.cores]) head_cause[7]++;
-        else head_cause[0]++;
-      end else if (!dut.u_port.gen_arb[b].u_arb.op_ok[Cfg.cores]) head_cause[1]++;
+      if (dut.u_port.gen_arb[b].u_arb.taken[Cfg.cores]) head_cause[6]++;
+      else if (dut.u_port.gen_arb[b].u_arb.winner[Cfg.cores]) head_cause[0]++;
+      else if (!dut.u_port.gen_arb[b].u_arb.op_ok[Cfg.cores]) head_cause[1]++;
       else if (!dut.u_port.gen_arb[b].u_arb.elig[Cfg.cores]) head_cause[2]++;
-      else if (dut.u_port.gen_arb[b].u_arb.load && dut.u_port.gen_arb[b].u_arb.winner[Cfg.cores]) head_cause[7]++;
-      else if (!dut.u_port.gen_arb[b].u_arb.load) head_cause[3]++;
-      else if (dut.u_port.gen_arb[b].u_arb.age_pick) head_cause[4]++;
-      else if (dut.u_port.gen_arb[b].u_arb.winner[Cfg.cores-1:0] != '0) head_cause[5]++;
-      else head_cause[6]++;
+      else if (dut.u_port.gen_arb[b].u_arb.age_pick) head_cause[3]++;
+      else if (dut.u_port.gen_arb[b].u_arb.winner[Cfg.cores-1:0] != '0) head_cause[4]++;
+      else head_cause[5]++;
     end
   end
 end
@@ -222,7 +220,7 @@ for (genvar b = 0; b < Cfg.banks; b++) begin : g_s1_use
         if (dut.g_bank[b].u_bank.u_tagpipe.port_op_i.req.src == requester_t'(0)) s1_use[b][3]++;
         else s1_use[b][4]++;
       end
-      if (!dut.g_bank[b].u_bank.u_tagpipe.s1_valid) s1_use[b][5]++;
+      if (!dut.g_bank[b].u_bank.u_tagpipe.choice_valid) s1_use[b][5]++;
       if (dut.g_bank[b].u_bank.u_tagpipe.port_op_valid_i && !dut.g_bank[b].u_bank.u_tagpipe.u_arb.take_port &&
           dut.g_bank[b].u_bank.u_tagpipe.port_op_i.req.src == requester_t'(0)) s1_use[b][6]++;
     end

@@ -14,15 +14,23 @@ module svl2_tb_sram;
   localparam int SpWidthTiles[SpCases] = '{15, 3, 3, 1, 9, 1, 1, 0, 0};
 
   // 1r1w cases: tag arrays of the full and pnr builds, a partial last tile, the two smaller
-  // register file kinds and the flop arrays of the small and formal builds
-  localparam int TwoPortCases = 7;
-  localparam int unsigned TwoPortDepth[TwoPortCases] = '{512, 128, 300, 64, 32, 4, 2};
-  localparam int unsigned TwoPortWidth[TwoPortCases] = '{559, 295, 100, 100, 138, 167, 61};
-  localparam int unsigned TwoPortStride[TwoPortCases] = '{128, 128, 128, 64, 32, 4, 2};
+  // register file kinds and the flop arrays of the small and formal builds, then the tag arrays
+  // and a flop array again with their pins registered
+  localparam int TwoPortCases = 10;
+  localparam int unsigned TwoPortDepth[TwoPortCases] = '{
+      512, 128, 300, 64, 32, 4, 2, 512, 128, 4
+  };
+  localparam int unsigned TwoPortWidth[TwoPortCases] = '{
+      559, 295, 100, 100, 138, 167, 61, 559, 295, 167
+  };
+  localparam int unsigned TwoPortStride[TwoPortCases] = '{
+      128, 128, 128, 64, 32, 4, 2, 128, 128, 4
+  };
+  localparam bit TwoPortPins[TwoPortCases] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
 
-  localparam int TwoPortKind[TwoPortCases] = '{0, 0, 0, 1, 2, -1, -1};
-  localparam int TwoPortDepthTiles[TwoPortCases] = '{4, 1, 3, 1, 1, 0, 0};
-  localparam int TwoPortWidthTiles[TwoPortCases] = '{9, 5, 2, 2, 3, 0, 0};
+  localparam int TwoPortKind[TwoPortCases] = '{0, 0, 0, 1, 2, -1, -1, 0, 0, -1};
+  localparam int TwoPortDepthTiles[TwoPortCases] = '{4, 1, 3, 1, 1, 0, 0, 4, 1, 0};
+  localparam int TwoPortWidthTiles[TwoPortCases] = '{9, 5, 2, 2, 3, 0, 0, 9, 5, 0};
 
   // stimulus mix in percent
   localparam int unsigned SpWritePercent = 45;
@@ -282,6 +290,7 @@ module svl2_tb_sram;
     localparam int unsigned Depth = TwoPortDepth[index];
     localparam int unsigned Width = TwoPortWidth[index];
     localparam int unsigned Stride = TwoPortStride[index];
+    localparam bit Pins = TwoPortPins[index];
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
     localparam int unsigned Strides = (Depth + Stride - 1) / Stride;
     localparam int unsigned Span = (Stride < Depth) ? Stride : Depth;
@@ -296,8 +305,9 @@ module svl2_tb_sram;
     logic [   Width-1:0] wr_data;
 
     svl2_sram_1r1w #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth   (Depth),
+        .Width   (Width),
+        .PinFlops(Pins)
     ) u_ram (
         .clk_i    (clk),
         .rst_ni   (rst_n),
@@ -323,6 +333,16 @@ module svl2_tb_sram;
     bit                      prior_pending;
     int unsigned             prior_address;
     logic        [Width-1:0] prior_data;
+    bit                      queued_pending;
+    int unsigned             queued_address;
+    logic        [Width-1:0] queued_data;
+    bit                      issued_write;
+    int unsigned             issued_address;
+    bit                      older_write;
+    int unsigned             older_address;
+    bit                      settled_write;
+    int unsigned             settled_address;
+    bit                      in_reset;
     int                      checks;
     int                      stride_checks     [   Strides];
     int                      collisions;
@@ -364,6 +384,11 @@ module svl2_tb_sram;
       fresh = 1'b1;
       have_write = 1'b0;
       check_pending = 1'b0;
+      queued_pending = 1'b0;
+      issued_write = 1'b0;
+      older_write = 1'b0;
+      settled_write = 1'b0;
+      in_reset = 1'b1;
       checks = 0;
       collisions = 0;
       post_reset_checks = 0;
@@ -384,11 +409,37 @@ module svl2_tb_sram;
       bit          do_write;
 
       // the read of the last cycle is checked once this cycle's access is driven, because its
-      // data must not depend on the inputs of the cycle that uses it
-      prior_pending = check_pending;
-      prior_address = check_address;
-      prior_data = check_data;
+      // data must not depend on the inputs of the cycle that uses it; with registered pins it is
+      // the read of two cycles back
+      if (Pins) begin
+        prior_pending  = queued_pending;
+        prior_address  = queued_address;
+        prior_data     = queued_data;
+        queued_pending = check_pending;
+        queued_address = check_address;
+        queued_data    = check_data;
+      end else begin
+        prior_pending = check_pending;
+        prior_address = check_address;
+        prior_data    = check_data;
+      end
       check_pending = 1'b0;
+
+      // a reset clears the registered pins, so the write of the cycle before it is lost and the
+      // last write is the one of two cycles back or older
+      if (older_write) begin
+        settled_write   = 1'b1;
+        settled_address = older_address;
+      end
+      if (Pins && !rst_n && !in_reset && issued_write) begin
+        known[issued_address] = 1'b0;
+        have_write = settled_write && (settled_address != issued_address);
+        last_write = settled_address;
+      end
+      in_reset = !rst_n;
+      older_write = issued_write;
+      older_address = issued_address;
+      issued_write = 1'b0;
 
       // next access pair
       rd_en = 1'b0;
@@ -434,6 +485,8 @@ module svl2_tb_sram;
         wr_data = random_data();
         if (do_write) begin
           wr_en = 1'b1;
+          issued_write = 1'b1;
+          issued_address = write_address;
           expected_mem[write_address] = wr_data;
           known[write_address] = 1'b1;
           have_write = 1'b1;
@@ -441,7 +494,7 @@ module svl2_tb_sram;
         end
       end
 
-      // data of the read one cycle back; a reset in between voids it
+      // data of the read one or two cycles back; a reset in between voids it
       #1;
       if (prior_pending && rst_n) begin
         checks++;

@@ -255,8 +255,8 @@ module tb_tagpipe #(
   logic port_valid;
   svl2_port_op_t port_op;
   logic port_ready;
-  logic [3:0] busy_valid;
-  logic [3:0][15:0] busy_set;
+  logic [2:0] busy_valid;
+  logic [2:0][15:0] busy_set;
   logic [Cores-1:0] grant_ok;
   logic [Cores-1:0] rsp_ok;
   logic [Cores-1:0] rsp_pop;
@@ -325,8 +325,8 @@ module tb_tagpipe #(
       .port_op_valid_i   (port_valid),
       .port_op_i         (port_op),
       .port_op_ready_o   (port_ready),
-      .busy_set_valid_o  (busy_valid),
-      .busy_set_o        (busy_set),
+      .stage_set_valid_o (busy_valid),
+      .stage_set_o       (busy_set),
       .grant_ok_o        (grant_ok),
       .rsp_ok_o          (rsp_ok),
       .rsp_pop_i         (rsp_pop),
@@ -491,6 +491,7 @@ module tb_tagpipe #(
     exp_t exp;
   } top_t;
 
+  top_t stage1;
   top_t stage2;
   top_t stage3;
   top_t stage4;
@@ -1400,7 +1401,15 @@ module tb_tagpipe #(
   endfunction
 
   function automatic bit set_in_pipe(int set);
-    return holds_set(stage2, set) || holds_set(stage3, set) || holds_set(stage4, set);
+    return holds_set(stage1, set) || holds_set(stage2, set) || holds_set(stage3, set);
+  endfunction
+
+  // the port checks its own set and slots before it offers, on the state of the cycle
+  function automatic bit port_eligible();
+    top_t t;
+    if (!model_init || !offer_port) return 0;
+    t = op_from_port(offer_port_op);
+    return !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
   endfunction
 
   function automatic bit credits_for(bit is_core, int core, bit need_grant, bit need_rsp);
@@ -1524,6 +1533,7 @@ module tb_tagpipe #(
     model_init = 0;
     script.delete();
     row_of_line.delete();
+    stage1 = top_none();
     stage2 = top_none();
     stage3 = top_none();
     stage4 = top_none();
@@ -1622,8 +1632,8 @@ module tb_tagpipe #(
           "s4 output without an op");
     end
 
-    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s2 to s4; after
-    // PortLossLimit internal passes in a row the port goes first
+    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s1 to s3 (a
+    // scrub also waits for s4); after PortLossLimit internal passes in a row the port goes first
     take_m = 0;
     take_c = 0;
     take_s = 0;
@@ -1644,13 +1654,10 @@ module tb_tagpipe #(
       if (!ok_c && !ok_m) covered("credit_held_for_slot");
     end
     if (model_init && offer_scrub) begin
-      ok_s = !set_in_pipe(offer_scrub_set);
+      ok_s = !set_in_pipe(offer_scrub_set) && !holds_set(stage4, offer_scrub_set);
       if (!ok_s && !ok_m && !ok_c) covered("same_set_stall_scrub");
     end
-    if (model_init && offer_port) begin
-      top_t t = op_from_port(offer_port_op);
-      ok_p = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
-    end
+    ok_p = port_eligible();
     port_first = port_due && ok_p;
     if (port_first && (ok_m || ok_c || ok_s)) covered("port_first_after_losses");
     take_m = ok_m && !port_first;
@@ -1671,7 +1678,7 @@ module tb_tagpipe #(
     else if ((take_m || take_c || take_s) && !port_due) port_losses++;
     check(
         mshr_ready == take_m && credit_ready == take_c && scrub_ready == take_s &&
-          port_ready == take_p,
+          port_ready == (model_init && (port_due || !(ok_m || ok_c || ok_s))),
         $sformatf(
         "ready mshr/credit/scrub/port %0d%0d%0d%0d, expected %0d%0d%0d%0d",
         mshr_ready,
@@ -1681,22 +1688,19 @@ module tb_tagpipe #(
         take_m,
         take_c,
         take_s,
-        take_p
+        model_init && (port_due || !(ok_m || ok_c || ok_s))
         ));
     check(credit_requeue == (take_m && accepted.credited), "credited waiter leaves the pool");
     check(
-        busy_valid[3:1] == {
-          stage4.valid && stage4.kind != OP_CREDIT,
+        busy_valid == {
           stage3.valid && stage3.kind != OP_CREDIT,
-          stage2.valid && stage2.kind != OP_CREDIT
+          stage2.valid && stage2.kind != OP_CREDIT,
+          stage1.valid && stage1.kind != OP_CREDIT
           },
         "busy set valid");
+    if (stage1.valid) check(int'(busy_set[0]) == stage1.set, "busy set s1");
     if (stage2.valid) check(int'(busy_set[1]) == stage2.set, "busy set s2");
     if (stage3.valid) check(int'(busy_set[2]) == stage3.set, "busy set s3");
-    if (stage4.valid) check(int'(busy_set[3]) == stage4.set, "busy set s4");
-    // entry 0 names the internal op that would enter, and is empty while the port is due
-    check(busy_valid[0] == (!port_due && (ok_m || (ok_s && !ok_c))), "busy set s1");
-    if (take_m || take_s) check(int'(busy_set[0]) == accepted.set, "busy set s1 value");
 
     // s4 effects
     if (stage4.valid) apply_s4(stage4);
@@ -1753,8 +1757,9 @@ module tb_tagpipe #(
     // pipe advances
     stage4 = stage3;
     stage3 = stage2;
-    stage2 = top_none();
-    if (take_m || take_c || take_s || take_p) stage2 = accepted;
+    stage2 = stage1;
+    stage1 = top_none();
+    if (take_m || take_c || take_s || take_p) stage1 = accepted;
 
     stimulus();
   endtask
@@ -1983,7 +1988,7 @@ module tb_tagpipe #(
           hold_mshr++;
           hold_wait++;
         end
-        // the port offers only with credits, except now and then to test the pipe's own check
+        // the port queues an op only with credits, except now and then one that waits for them
         if (credits_for(1, c, !write, 1) || $urandom_range(7) == 0 || p.req.credited) begin
           offer_port = 1;
           offer_port_op = p;
@@ -2049,6 +2054,7 @@ module tb_tagpipe #(
   // wait entry
   function automatic bit credit_room();
     int busy = 0;
+    if (stage1.valid) busy++;
     if (stage2.valid) busy++;
     if (stage3.valid) busy++;
     if (stage4.valid) busy++;
@@ -2067,7 +2073,7 @@ module tb_tagpipe #(
 
     mshr_valid <= offer_mshr;
     mshr_op <= offer_mshr_op;
-    port_valid <= offer_port;
+    port_valid <= port_eligible();
     port_op <= offer_port_op;
     scrub_valid <= offer_scrub;
     scrub_set <= SetBits'(offer_scrub_set);
@@ -2206,7 +2212,8 @@ module tb_tagpipe #(
     reserve_wait  = 0;
     reserve_mshr  = 0;
     idle(40);
-    check(!stage2.valid && !stage3.valid && !stage4.valid && !offer_port && !offer_mshr,
+    check(!stage1.valid && !stage2.valid && !stage3.valid && !stage4.valid && !offer_port &&
+          !offer_mshr,
           "directed phase starts on an idle pipe");
 
     // one free mshr, two misses in consecutive cycles from two cores
