@@ -809,8 +809,8 @@ write-back buffer lines are 1R1W on the fakeregfile macros, which have one read 
 Their write mask is not used, since rows are written whole. The data RAM is single-port on the
 fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
 
-Both wrappers have an option for input flops (``PinFlops``), which the tag pipe and the data unit
-use. The inputs are then registered a cycle ahead of the RAM, so an access takes effect one cycle
+Both wrappers have an option for input flops (``PinFlops`` in the 1R1W wrapper, ``InputFlops`` in
+the single-port one), which the tag pipe and the data unit use. The inputs are then registered a cycle ahead of the RAM, so an access takes effect one cycle
 after it is presented. The 1R1W wrapper keeps one copy of the address and enable flops per macro
 column, marked to be kept, so that synthesis does not merge the copies into one net that drives
 every macro. The single-port wrapper decodes the enable per macro before its flop and copies the
