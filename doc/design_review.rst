@@ -379,10 +379,10 @@ their make target.
      - A scrub keeps its entry until its S3 and is dropped there if a write to its line
        cancelled it. Every operation chosen early is checked again where it writes.
      - ``ecc_merge_small`` and ``ecc_merge_full``, where a line with an injected single-bit
-       error is read by a core and written in part by the io slave at offsets of 0 to 11 cycles
-       in either order, ``make unit-data`` (a scrub chosen with a write to its line in S4, and
-       written one or two cycles after its choice), and the assertion ``scrub_not_overwritten_a``
-       in every test
+       error is read by a core or by the io slave and written in part by the io slave 0 to 11
+       cycles apart, and the io bytes must be read back and no later read may find the error.
+       ``make unit-data`` (a scrub chosen with a write to its line in S4, and written one or two
+       cycles after its choice), and the assertion ``scrub_not_overwritten_a`` in every test
    * - R21
      - With a dirty victim the victim read runs before the AR, so the MSHR is released near
        a+68. When every MSHR is busy, the credit round trip comes after the release and a slot
