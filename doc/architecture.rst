@@ -134,7 +134,9 @@ core's RSP or SNP credits. RSP leaves through one output register per core. The 
 ``bank`` field from the bank it took the message from. Snoop responses are buffered whole,
 ``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores.
 A dirty snoop response waits in its slot while the data unit writes a victim line into a
-write-back buffer of its bank, because the write-back buffer RAM has one write port. ACKs are
+write-back buffer of its bank, because the write-back buffer RAM has one write port. It also waits
+while the bank's MSHR unit stages the snoop data of an earlier response (section MSHR line data).
+ACKs are
 buffered, ``ack_slots`` per core, and routed by the bank bit of the grant ID. A bank accepts a
 snoop response and an ACK in every cycle.
 
@@ -173,6 +175,13 @@ goes through with no reservation, installs the line and leaves the grant to a la
 An operation of the io bridge reserves a response slot from a separate counter of ``rsp_slots``
 and no grant entry, because the bridge holds no presence bit and sends no ACK. Maintenance
 steps reserve nothing.
+
+A partial io write from the port, and every io write replayed from the wait pool, is kept out of
+S1 while the old line of an earlier one may still be on its way to the MSHR unit. The hold lasts
+for six cycles after such an operation enters S1 (it reaches S4 three cycles later, and the data
+unit returns the old line two cycles after that) and while the MSHR unit's old-line staging is
+occupied. At most one old line is therefore in flight per bank, and the staging never overflows.
+A whole-line io write from the port reads no old line and is never held.
 
 Stages
 ~~~~~~
@@ -368,24 +377,21 @@ grant is COMP with no data.
 An io write waits in the wait pool as a read-class request does, with the same lock, pin and
 admission rules, and a waiter that needs a transaction takes its holder over in the same way.
 The pool keeps the request without its line. The bridge holds the line and strobes in the write's
-slot until COMP, so when the MSHR unit replays the waiter, the pipe marks the pass
-``io_fetch`` and S2 reads the line and strobes of slot ``txn`` from the bridge into S3. The
-read is a register-to-register path from the S2 op through the bridge's slot multiplexer.
+slot until COMP. In every cycle the pipe sends the ``txn`` of the offered MSHR pass to the bridge,
+which registers that slot's line and strobes. When the pass enters S1, the registered copy is
+therefore in front of S2 in the next cycle. A replayed io write is marked ``io_fetch``, and S2
+takes its strobes for the whole-line test and its line and strobes into S3. The completion pass
+of an io write (``OP_FILL`` or ``OP_SNPDONE``) takes them into S3 in the same way, and S3 merges
+them over the MSHR line (section MSHR line data). The slot multiplexer and the S2 logic thus sit
+in separate cycles.
 
 MSHRs
 -----
 
 Each bank has ``mshrs`` MSHRs. An entry holds the request, its way, the victim record (line,
-presence, dirty, exclusive, partition), the index of its write-back buffer and a line buffer that
-receives the fill beats and the dirty data of request snoops. Free entries are allocated lowest
-first.
-
-An MSHR of an io write holds the bridge's bytes and strobes in its line buffer. Fill beats,
-dirty snoop data and, for a partial hit, the old line read from the RAM two cycles after S4 are
-merged under the strobes, so the written bytes always win and a word keeps the older poison
-unless all its bytes were written. The old line from the RAM is ignored once dirty snoop data
-has arrived, because the snoop data is newer. An io write that installs without a fill moves to
-its completion only after its dirty victim has been read, since the completion overwrites the
+presence, dirty, exclusive, partition), the index of its write-back buffer and a row of the MSHR
+line RAM. Free entries are allocated lowest first. An io write that installs without a fill moves
+to its completion only after its dirty victim has been read, since the completion overwrites the
 way.
 
 An MSHR locks its request line for its whole life, and its victim line from allocation until
@@ -411,7 +417,7 @@ counts it. An MSHR is neither freed nor taken over while its victim lock is held
      - Queue the read in age order to ``svl2_mem`` once the victim's L2 data is safe. The read
        also waits while its line is in the pending-write table.
    * - Fill
-     - Collect both beats in the line buffer, then issue ``OP_FILL``.
+     - Write both beats into the line RAM, then issue ``OP_FILL``.
    * - Snoop completion
      - When the snoop unit reports the request snoops done, issue ``OP_SNPDONE``.
    * - Grant pending
@@ -427,6 +433,56 @@ counts it. An MSHR is neither freed nor taken over while its victim lock is held
 
 The MSHR unit issues a pass with a reservation only for a core whose ``grant_ok`` and ``rsp_ok``
 are set, so one core's completion can pass another's that is blocked.
+
+MSHR line data
+~~~~~~~~~~~~~~
+
+The line data of the MSHRs sits in ``svl2_mshr_line``, in two 1R1W RAMs per bank, one per beat,
+each ``mshrs`` rows of 260 bits (256 data bits and the poison bits of four words). Rows are
+written whole, so no RAM needs a write mask. Three sources write a row:
+
+* a fill beat from AXI R, which cannot wait and takes its beat's RAM in the cycle it arrives,
+* the dirty data of a request snoop (both beats),
+* the old line of a partial io write that hits, read from the data RAM in S4 and returned by the
+  data unit two cycles later (both beats).
+
+Snoop data and the old line each have a staging register of one line with a pending bit per beat.
+A staged beat is written in the first cycle in which no fill beat takes that beat's RAM, the old
+line ahead of snoop data. Because the two beats of a burst arrive in consecutive cycles, each RAM
+is free at least every other cycle. The port holds a dirty snoop response of the bank in the
+cycle after snoop data arrives and while snoop data is staged, so one staged line is enough. The
+tag pipe keeps a second old line from arriving while one is staged (section Input arbiter).
+
+A flag per entry and beat records that the entry's snoop data has arrived. Snoop data is newer
+than the old line, which was read when the entry was allocated, so a staged old line of a flagged
+beat is dropped, and an old line that arrives after the snoop data is not staged. A new
+transaction in the entry clears its flags. An entry leaves its waiting phase only when no beat
+of it is staged, so its completion pass never reads a row that is still to be written.
+
+The tag pipe reads the row of the MSHR in S2, with the RAM address taken from the S2 register,
+and the line arrives in S3. S3 passes it to S4 for the data RAM write and the grant data of
+``OP_FILL`` and ``OP_SNPDONE``. The read does not depend on the cycle in which the input arbiter
+chose the pass. For an io write, the bridge's bytes and strobes arrive in S3 as well (section
+Decision), and S3 merges them over the line under the strobes. A written byte always wins, a word
+whose eight bytes were all written is unpoisoned, and any other word keeps the poison of the MSHR
+line, so a byte merge into a poisoned word leaves it poisoned.
+
+.. list-table:: MSHR line checks (assertions in ``svl2_mshr_line`` and ``svl2_mshr``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``base_no_overflow_a``, ``snp_no_overflow_a``
+     - A line arrives only when its staging is empty or is emptied in that cycle.
+   * - ``base_beat_kept_a``, ``snp_beat_kept_a``
+     - A staged beat stays, unchanged, until it is written or, for the old line, dropped for
+       newer snoop data.
+   * - ``no_start_while_staged_a``
+     - No transaction starts in an entry that has a staged beat.
+   * - ``line_newest_a``
+     - The line read for a pass equals, beat by beat, the newest copy that arrived for the
+       entry, computed from the arrival order alone.
 
 Wait pool
 ~~~~~~~~~
@@ -681,7 +737,10 @@ request per line is in the banks, and the rules for an L1 hold for the bridge.
      - Read data has arrived and waits to be returned on R
 
 A write waiting in a bank's wait pool stays Sent, and the bank reads its line and strobes from
-the slot when it replays it.
+the slot when it replays it. A write in an MSHR also stays Sent, and its completion pass reads the
+line and strobes again to merge them over the MSHR line, so the bank's COMP, which frees the
+slot, is never sent before that pass. The bridge registers the slot it is asked for, one per
+bank, and returns it in the next cycle.
 
 Reads enter a four-entry AR queue. A splitter walks the head burst one line segment per cycle
 (the run of beats of the burst that falls in one line) and allocates a slot per segment. A WRAP
@@ -770,8 +829,8 @@ The RAM wrappers keep an array of 4,096 bits or fewer in flops, because the synt
 larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7`` is defined. Each
 wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo and a fixed
 allowance per tile, and tiles the array by depth and width. The tag and directory RAM and the
-write-back buffer lines are 1R1W on the fakeregfile macros, which have one read and one write port.
-Their write mask is not used, since rows are written whole. The data RAM is single-port on the
+write-back buffer lines and the MSHR line data are 1R1W on the fakeregfile macros, which have one
+read and one write port. Their write mask is not used, since rows are written whole. The data RAM is single-port on the
 fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
 
 .. list-table:: RAM arrays per bank
@@ -813,10 +872,20 @@ fakeram7 macros, which have no write mask, and a line is written whole in one da
      - 2 by 520
      - flops
      -
+   * - MSHR line data, one RAM per beat
+     - Full
+     - 16 by 260, twice
+     - ``fakeregfile_32x46``
+     - 1 deep by 6 wide, twice, 12
+   * - MSHR line data, one RAM per beat
+     - Pnr
+     - 4 by 260, twice
+     - flops
+     -
 
-The small and formal builds are simulated and proved with the wrappers' flop model. MSHR line
-buffers, the wait pool, grant tables, response slots and queues are register arrays outside the
-RAM wrappers.
+The small and formal builds are simulated and proved with the wrappers' flop model. The staging
+of the MSHR line data, the wait pool, grant tables, response slots and queues are register arrays
+outside the RAM wrappers.
 
 Reset
 -----

@@ -37,6 +37,7 @@ setundef -anyseq
 ../rtl/svl2_mshr_pick.sv
 ../rtl/svl2_mshr_victim.sv
 ../rtl/svl2_mshr_free.sv
+../rtl/svl2_mshr_line.sv
 ../rtl/svl2_mshr.sv
 ../rtl/svl2_snoop.sv
 ../rtl/svl2_data.sv
@@ -65,6 +66,7 @@ svl2_wait_pool.sv
 svl2_mshr_pick.sv
 svl2_mshr_victim.sv
 svl2_mshr_free.sv
+svl2_mshr_line.sv
 svl2_mshr.sv
 svl2_snoop.sv
 svl2_data.sv

@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr_pick.sv svl2_mshr_victim.sv svl2_mshr_free.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
+read_slang -D SYNTHESIS -Werror=unconnected-input-port svl2_pkg.sv svl2_rr_arb.sv svl2_wait_pool.sv svl2_mshr_pick.sv svl2_mshr_victim.sv svl2_mshr_free.sv svl2_sram_1r1w.sv svl2_mshr_line.sv svl2_mshr.sv svl2_fv_mshr.sv --top svl2_fv_mshr
 prep -top svl2_fv_mshr
 
 [files]
@@ -16,5 +16,7 @@ prep -top svl2_fv_mshr
 ../rtl/svl2_mshr_pick.sv
 ../rtl/svl2_mshr_victim.sv
 ../rtl/svl2_mshr_free.sv
+../rtl/svl2_sram_1r1w.sv
+../rtl/svl2_mshr_line.sv
 ../rtl/svl2_mshr.sv
 svl2_fv_mshr.sv

@@ -172,7 +172,7 @@ module svl2_fv_bank (
       .wbuf_req_part_o   (wbuf_req_part),
       .wbuf_gnt_valid_i  (wbuf_gnt_i),
       .wbuf_gnt_idx_i    (1'b0),
-      .wbuf_l2_next_o    (),
+      .snprsp_hold_o     (),
       .wbuf_l2_valid_o   (wbuf_l2_valid),
       .wbuf_l2_idx_o     (wbuf_l2_idx),
       .wbuf_l2_data_o    (wbuf_l2_data),

@@ -151,7 +151,12 @@ module svl2_fv_mshr (
       .io_rsp_ok_i           (1'b0),
       .io_base_valid_i       (1'b0),
       .io_base_mshr_i        ('0),
-      .io_base_line_i        ('0)
+      .io_base_line_i        ('0),
+      .line_rd_i             (1'b0),
+      .line_rd_mshr_i        ('0),
+      .line_o                (),
+      .snp_hold_o            (),
+      .io_base_busy_o        ()
   );
 
   logic op_accept;

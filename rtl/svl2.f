@@ -15,6 +15,7 @@ rtl/svl2_mem_wbuf.sv
 rtl/svl2_mshr_pick.sv
 rtl/svl2_mshr_victim.sv
 rtl/svl2_mshr_free.sv
+rtl/svl2_mshr_line.sv
 rtl/svl2_mshr.sv
 rtl/svl2_port.sv
 rtl/svl2_port_bank_arb.sv

@@ -51,7 +51,7 @@ module svl2_io_bridge
     input  rsp_msg_t [Cfg.banks-1:0] rsp_i,
     output logic     [Cfg.banks-1:0] rsp_pop_o,
 
-    // data of a waiting write, read again for its replay
+    // data of a waiting write, read again for its replay and its install, a cycle later
     input  txn_id_t    [Cfg.banks-1:0]                fetch_txn_i,
     output svl2_line_t [Cfg.banks-1:0]                fetch_line_o,
     output logic       [Cfg.banks-1:0][LineBytes-1:0] fetch_strb_o
@@ -296,10 +296,11 @@ module svl2_io_bridge
 
     assign req_valid_o[b] = head_valid_q[b];
 
-    always_comb begin
-      fetch_line_o[b] = '0;
-      fetch_line_o[b].data = slot_data_q[slot_t'(fetch_txn_i[b])].data;
-      fetch_strb_o[b] = slot_strb_q[slot_t'(fetch_txn_i[b])];
+    // registered, so that the slot mux and the bank's s2 sit in separate cycles
+    always_ff @(posedge clk_i) begin
+      fetch_line_o[b].poison <= '0;
+      fetch_line_o[b].data <= slot_data_q[slot_t'(fetch_txn_i[b])].data;
+      fetch_strb_o[b] <= slot_strb_q[slot_t'(fetch_txn_i[b])];
     end
   end
 

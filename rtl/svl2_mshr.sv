@@ -95,7 +95,14 @@ module svl2_mshr #(
     input logic                                io_rsp_ok_i,
     input logic                                io_base_valid_i,
     input logic                 [MshrBits-1:0] io_base_mshr_i,
-    input svl2_pkg::svl2_line_t                io_base_line_i
+    input svl2_pkg::svl2_line_t                io_base_line_i,
+
+    // line data: read by the tag pipe in s2 for s3, snoop data staged, and old line staged
+    input  logic                                line_rd_i,
+    input  logic                 [MshrBits-1:0] line_rd_mshr_i,
+    output svl2_pkg::svl2_line_t                line_o,
+    output logic                                snp_hold_o,
+    output logic                                io_base_busy_o
 );
 
 
@@ -127,7 +134,6 @@ module svl2_mshr #(
   phase_e [Cfg.mshrs-1:0] phase_q;
   svl2_bank_req_t [Cfg.mshrs-1:0] req_q;
   logic [Cfg.mshrs-1:0][WayBits-1:0] way_q;
-  svl2_line_t [Cfg.mshrs-1:0] line_q;
   logic [Cfg.mshrs-1:0] need_fill_q;
   logic [Cfg.mshrs-1:0] rd_issued_q;
   logic [Cfg.mshrs-1:0][BeatsPerLine-1:0] beat_q;
@@ -137,12 +143,13 @@ module svl2_mshr #(
   logic [Cfg.mshrs-1:0][Cfg.cores-1:0] keep_q;
   logic [Cfg.mshrs-1:0] snp_dirty_q;
 
-  // io write: written bytes, install at completion, old line still to come
-  logic [Cfg.mshrs-1:0][LineBytes-1:0] io_strb_q;
+  // io write: install at completion, old line still to come
   logic [Cfg.mshrs-1:0] io_install_q;
   logic [Cfg.mshrs-1:0] io_base_q;
   logic [Cfg.mshrs-1:0] io_base_done_q;
-  logic [Cfg.mshrs-1:0] io_snp_data_q;
+
+  // line data still staged
+  logic [Cfg.mshrs-1:0] line_busy;
 
   // maintenance entries hold their line through the victim lock alone
   logic [Cfg.mshrs-1:0] cmo_q;
@@ -253,7 +260,6 @@ module svl2_mshr #(
       .replay_i         (replay),
       .req_i            (req_q),
       .way_i            (way_q),
-      .line_i           (line_q),
       .fill_err_i       (fill_err_q),
       .keep_i           (keep_q),
       .snp_dirty_i      (snp_dirty_q),
@@ -366,20 +372,6 @@ module svl2_mshr #(
   assign alloc_idx_o = alloc_idx_q;
   assign entry_free_o = free_q;
 
-  // Bytes written by an io write win over every older copy, and a word keeps the older
-  // copy's poison unless all its bytes were written.
-  function automatic svl2_line_t io_merge(svl2_line_t held, svl2_line_t incoming,
-                                          logic [LineBytes-1:0] strb);
-    svl2_line_t merged;
-    for (int unsigned k = 0; k < LineBytes; k++) begin
-      merged.data[8*k+:8] = strb[k] ? held.data[8*k+:8] : incoming.data[8*k+:8];
-    end
-    for (int unsigned w = 0; w < WordsPerLine; w++) begin
-      merged.poison[w] = (&strb[8*w+:8]) ? held.poison[w] : incoming.poison[w];
-    end
-    return merged;
-  endfunction
-
   // memory reads, oldest eligible first
   logic [Cfg.mshrs-1:0] rd_elig;
   logic [Cfg.mshrs-1:0] rd_pick;
@@ -419,11 +411,9 @@ module svl2_mshr #(
       keep_q <= '0;
       snp_dirty_q <= '0;
       cmo_q <= '0;
-      io_strb_q <= '0;
       io_install_q <= '0;
       io_base_q <= '0;
       io_base_done_q <= '0;
-      io_snp_data_q <= '0;
     end else begin
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
         // phase
@@ -433,7 +423,7 @@ module svl2_mshr #(
             // An io write installed without a fill must not overwrite a dirty victim unread. A
             // maintenance entry's victim is its own line, read only after its snoops are done.
             if ((!need_fill_q[m] || (&beat_q[m])) && (!need_snoop_q[m] || snoop_done_q[m]) &&
-                (!io_base_q[m] || io_base_done_q[m]) &&
+                (!io_base_q[m] || io_base_done_q[m]) && !line_busy[m] &&
                 (!l2_dirty_q[m] || vread_issued_q[m] || cmo_q[m])) begin
               phase_q[m] <= PhComplete;
             end
@@ -502,29 +492,12 @@ module svl2_mshr #(
         if (io_base_valid_i && io_base_mshr_i == MshrBits'(m)) begin
           io_base_done_q[m] <= 1'b1;
         end
-        if (snp_data_valid_i && snp_data_mshr_i == MshrBits'(m)) begin
-          io_snp_data_q[m] <= 1'b1;
-        end
         if (cmd_start[m]) begin
-          io_strb_q[m] <= cmd_i.io_write ? cmd_i.io_strb : '0;
           io_install_q[m] <= cmd_i.io_install;
           io_base_q[m] <= cmd_i.io_base;
           io_base_done_q[m] <= 1'b0;
-          io_snp_data_q[m] <= 1'b0;
         end
       end
-    end
-  end
-
-  // a fill beat replaces its half of the line, except the bytes an io write has written
-  svl2_line_t [Cfg.mshrs-1:0] fill_line;
-
-  always_comb begin
-    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      fill_line[m] = line_q[m];
-      fill_line[m].data[fill_beat_i*BeatBits+:BeatBits] = fill_data_i;
-      fill_line[m].poison[fill_beat_i*WordsPerBeat+:WordsPerBeat] =
-          {WordsPerBeat{fill_err_i || fill_poison_i}};
     end
   end
 
@@ -535,22 +508,34 @@ module svl2_mshr #(
         req_q[m] <= cmd_i.req;
         way_q[m] <= WayBits'(cmd_i.way);
       end
-      if (fill_valid_i && fill_mshr_i == MshrBits'(m)) begin
-        line_q[m] <= io_merge(line_q[m], fill_line[m], io_strb_q[m]);
-      end
-      if (snp_data_valid_i && snp_data_mshr_i == MshrBits'(m)) begin
-        line_q[m] <= io_merge(line_q[m], snp_data_i, io_strb_q[m]);
-      end
-      // the old line of a partial io write, unless dirty snoop data has already replaced it
-      if (io_base_valid_i && io_base_mshr_i == MshrBits'(m) && !io_snp_data_q[m] &&
-          !(snp_data_valid_i && snp_data_mshr_i == MshrBits'(m))) begin
-        line_q[m] <= io_merge(line_q[m], io_base_line_i, io_strb_q[m]);
-      end
-      if (cmd_start[m] && cmd_i.io_write) begin
-        line_q[m] <= cmd_i.io_line;
-      end
     end
   end
+
+  // line data in ram, one ram per beat
+  svl2_mshr_line #(
+      .Cfg(Cfg)
+  ) u_line (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (cmd_start),
+      .fill_valid_i (fill_valid_i),
+      .fill_mshr_i  (fill_mshr_i),
+      .fill_beat_i  (fill_beat_i),
+      .fill_data_i  (fill_data_i),
+      .fill_poison_i(fill_err_i || fill_poison_i),
+      .snp_valid_i  (snp_data_valid_i),
+      .snp_mshr_i   (snp_data_mshr_i),
+      .snp_line_i   (snp_data_i),
+      .base_valid_i (io_base_valid_i),
+      .base_mshr_i  (io_base_mshr_i),
+      .base_line_i  (io_base_line_i),
+      .rd_en_i      (line_rd_i),
+      .rd_mshr_i    (line_rd_mshr_i),
+      .rd_line_o    (line_o),
+      .busy_o       (line_busy),
+      .snp_hold_o   (snp_hold_o),
+      .base_busy_o  (io_base_busy_o)
+  );
 
   // lock lookup
   logic [Cfg.mshrs-1:0] lock_req_match;
@@ -735,6 +720,66 @@ module svl2_mshr #(
     no_io_write_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && cmd_i.io_write));
   end
+
+  // newest copy of each entry's line, kept from the arrival order alone; dirty snoop data is
+  // newer than the old line of the same entry, also when both arrive in one cycle
+  svl2_line_t [Cfg.mshrs-1:0] newest_q;
+  logic [Cfg.mshrs-1:0][BeatsPerLine-1:0] newest_valid_q;
+  logic [Cfg.mshrs-1:0] newest_snp_q;
+  logic line_check_q;
+  logic [MshrBits-1:0] line_check_mshr_q;
+  logic line_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_valid_q <= '0;
+      newest_snp_q <= '0;
+      line_check_q <= 1'b0;
+      line_check_mshr_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+        if (cmd_start[m]) begin
+          newest_valid_q[m] <= '0;
+          newest_snp_q[m]   <= 1'b0;
+        end
+      end
+      if (fill_valid_i) begin
+        newest_q[fill_mshr_i].data[fill_beat_i*BeatBits+:BeatBits] <= fill_data_i;
+        newest_q[fill_mshr_i].poison[fill_beat_i*WordsPerBeat+:WordsPerBeat] <=
+            {WordsPerBeat{fill_err_i || fill_poison_i}};
+        newest_valid_q[fill_mshr_i][fill_beat_i] <= 1'b1;
+      end
+      if (io_base_valid_i && !newest_snp_q[io_base_mshr_i] &&
+          !(snp_data_valid_i && snp_data_mshr_i == io_base_mshr_i)) begin
+        newest_q[io_base_mshr_i] <= io_base_line_i;
+        newest_valid_q[io_base_mshr_i] <= '1;
+      end
+      if (snp_data_valid_i) begin
+        newest_q[snp_data_mshr_i] <= snp_data_i;
+        newest_valid_q[snp_data_mshr_i] <= '1;
+        newest_snp_q[snp_data_mshr_i] <= 1'b1;
+      end
+      line_check_q <= line_rd_i && phase_q[line_rd_mshr_i] == PhPass;
+      line_check_mshr_q <= line_rd_mshr_i;
+    end
+  end
+
+  always_comb begin
+    line_stale = 1'b0;
+    for (int unsigned b = 0; b < BeatsPerLine; b++) begin
+      line_stale |= newest_valid_q[line_check_mshr_q][b] &&
+          (line_o.data[b*BeatBits+:BeatBits] !=
+           newest_q[line_check_mshr_q].data[b*BeatBits+:BeatBits] ||
+           line_o.poison[b*WordsPerBeat+:WordsPerBeat] !=
+           newest_q[line_check_mshr_q].poison[b*WordsPerBeat+:WordsPerBeat]);
+    end
+  end
+
+  line_newest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_check_q |-> !line_stale);
+  pass_not_staged_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_rd_i && phase_q[line_rd_mshr_i] == PhPass |-> !line_busy[line_rd_mshr_i]);
 
   // pinned wait bound: nothing extends the holder's work once a pinned waiter is queued
   for (genvar m = 0; m < Cfg.mshrs; m++) begin : gen_pinned_a

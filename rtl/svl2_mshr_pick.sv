@@ -21,7 +21,6 @@ module svl2_mshr_pick #(
     // entry state carried by a pass
     input svl2_pkg::svl2_bank_req_t [Cfg.mshrs-1:0]                req_i,
     input logic                     [Cfg.mshrs-1:0][  WayBits-1:0] way_i,
-    input svl2_pkg::svl2_line_t     [Cfg.mshrs-1:0]                line_i,
     input logic                     [Cfg.mshrs-1:0]                fill_err_i,
     input logic                     [Cfg.mshrs-1:0][Cfg.cores-1:0] keep_i,
     input logic                     [Cfg.mshrs-1:0]                snp_dirty_i,
@@ -202,7 +201,6 @@ module svl2_mshr_pick #(
     op_o.fill_err = fill_err_i[op_idx];
     op_o.snp_keep = MaxCores'(keep_i[op_idx]);
     op_o.snp_dirty = snp_dirty_i[op_idx];
-    op_o.line_data = line_i[op_idx];
     op_o.way = 16'(way_i[op_idx]);
     op_o.wbuf = MaxWbufIdBits'(wbuf_i[op_idx]);
     op_o.victim_line = vic_line_i[op_idx];

@@ -386,7 +386,6 @@ package svl2_pkg;
     logic fill_err;
     logic [MaxCores-1:0] snp_keep;
     logic snp_dirty;
-    svl2_line_t line_data;
     logic [15:0] way;
     logic [MaxWbufIdBits-1:0] wbuf;
     line_addr_t victim_line;
@@ -426,8 +425,6 @@ package svl2_pkg;
     logic io_write;
     logic io_install;
     logic io_base;
-    logic [LineBytes-1:0] io_strb;
-    svl2_line_t io_line;
   } svl2_mshr_cmd_t;
 
   // tag pipe to the credit, quota and token units: what the op in s4 takes or gives back

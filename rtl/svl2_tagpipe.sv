@@ -109,12 +109,19 @@ module svl2_tagpipe #(
     output logic                     cmo_rsp_valid_o,
     output svl2_pkg::svl2_cmo_rsp_t  cmo_rsp_o,
 
-    // io: response slot, and the data of a waiting io write read back from the bridge in s2
+    // mshr line data, read in s2 and returned in s3
+    output logic                                mshr_line_rd_o,
+    output logic                 [MshrBits-1:0] mshr_line_rd_mshr_o,
+    input  svl2_pkg::svl2_line_t                mshr_line_i,
+
+    // io: response slot, the bytes of an io write read back from the bridge for the offered
+    // mshr pass and registered there into s2, and the mshr's staging of old lines
     output logic                                           io_rsp_ok_o,
     input  logic                                           io_rsp_pop_i,
     output svl2_pkg::txn_id_t                              io_fetch_txn_o,
     input  svl2_pkg::svl2_line_t                           io_fetch_line_i,
-    input  logic                 [svl2_pkg::LineBytes-1:0] io_fetch_strb_i
+    input  logic                 [svl2_pkg::LineBytes-1:0] io_fetch_strb_i,
+    input  logic                                           io_base_busy_i
 );
 
 
@@ -228,7 +235,6 @@ module svl2_tagpipe #(
   svl2_line_t                              s2_line_q;
   logic       [LineBytes-1:0]              s2_strb_q;
   logic       [LineBytes-1:0]              s3_strb_q;
-  logic       [LineBytes-1:0]              s4_strb_q;
   logic                                    s3_valid_q;
   pipe_op_t                                s3_op_q;
   svl2_line_t                              s3_line_q;
@@ -266,6 +272,37 @@ module svl2_tagpipe #(
   };
   assign stage_set = {s4_op_q.set, s3_op_q.set, s2_op_q.set};
 
+  // Partial io writes are kept out of s1 while the old line of an earlier one is on its way to
+  // the mshr unit, whose staging holds one old line and cannot refuse it. A replayed io write
+  // counts as partial because its strobes are read only in s2.
+  localparam int unsigned BaseWindow = 6;
+
+  logic                  io_base_hold;
+  logic [BaseWindow-1:0] io_base_window_q;
+  logic                  port_io_partial;
+  logic                  mshr_io_replay;
+  logic                  port_op_offer;
+  logic                  mshr_op_offer;
+
+  assign io_base_hold = (io_base_window_q != '0) || io_base_busy_i;
+  assign port_io_partial = (Cfg.io_enable != 0) &&
+      (port_op_i.req.src == requester_t'(RequesterIo)) && (port_op_i.req.op == REQ_IO_WRITE) &&
+      (port_op_i.strb != '1);
+  assign mshr_io_replay = (Cfg.io_enable != 0) && (mshr_op_i.kind == OP_REQ) &&
+      (mshr_op_i.req.src == requester_t'(RequesterIo)) && (mshr_op_i.req.op == REQ_IO_WRITE);
+  assign port_op_offer = port_op_valid_i && !(io_base_hold && port_io_partial);
+  assign mshr_op_offer = mshr_op_valid_i && !(io_base_hold && mshr_io_replay);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_base_window_q <= '0;
+    end else begin
+      io_base_window_q <= {
+        io_base_window_q[BaseWindow-2:0], s1_valid && s1_op.kind == OP_IO_WRITE && !s1_op.io_full
+      };
+    end
+  end
+
   svl2_tagpipe_arb #(
       .Cfg      (Cfg),
       .Bank     (Bank),
@@ -274,10 +311,10 @@ module svl2_tagpipe #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_done_i     (init_done_q),
-      .port_op_valid_i (port_op_valid_i),
+      .port_op_valid_i (port_op_offer),
       .port_op_i       (port_op_i),
       .port_op_ready_o (port_op_ready_o),
-      .mshr_op_valid_i (mshr_op_valid_i),
+      .mshr_op_valid_i (mshr_op_offer),
       .mshr_op_i       (mshr_op_i),
       .mshr_op_ready_o (mshr_op_ready_o),
       .cmo_step_valid_i(cmo_step_valid_i),
@@ -427,7 +464,37 @@ module svl2_tagpipe #(
     end
   end
 
-  assign io_fetch_txn_o = s2_op_q.req.txn;
+  // The bridge registers the slot of the mshr pass offered in s1, which is the op in s2 when
+  // s1 took it. Only mshr passes read it.
+  assign io_fetch_txn_o = mshr_op_i.req.txn;
+
+  // the completion pass of an io write merges the bridge's bytes over the mshr line in s3
+  logic s2_io_merge;
+  logic s3_io_merge;
+  logic s3_mshr_line;
+
+  assign s2_io_merge = s2_op_q.is_io && (s2_op_q.req.op == REQ_IO_WRITE) &&
+      (s2_op_q.kind == OP_FILL || s2_op_q.kind == OP_SNPDONE);
+  assign s3_io_merge = s3_op_q.is_io && (s3_op_q.req.op == REQ_IO_WRITE) &&
+      (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
+  assign s3_mshr_line = (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
+
+  assign mshr_line_rd_o = s2_valid_q;
+  assign mshr_line_rd_mshr_o = s2_op_q.mshr;
+
+  // Written bytes come from the bridge and the rest from the mshr line. A word keeps the
+  // mshr line's poison unless every byte of it was written.
+  function automatic svl2_line_t io_merge(line_data_t written, logic [LineBytes-1:0] strb,
+                                          svl2_line_t held);
+    svl2_line_t merged;
+    for (int unsigned k = 0; k < LineBytes; k++) begin
+      merged.data[8*k+:8] = strb[k] ? written[8*k+:8] : held.data[8*k+:8];
+    end
+    for (int unsigned w = 0; w < WordsPerLine; w++) begin
+      merged.poison[w] = (&strb[8*w+:8]) ? 1'b0 : held.poison[w];
+    end
+    return merged;
+  endfunction
 
   // the way that s3 decides on: the op's own way, else the hit way, else the victim
   always_comb begin
@@ -620,12 +687,18 @@ module svl2_tagpipe #(
       s2_line_q <= s1_line;
     end
     if (s2_valid_q) begin
-      s3_line_q <= s2_op_q.io_fetch ? io_fetch_line_i : s2_line_q;
+      s3_line_q <= (s2_op_q.io_fetch || s2_io_merge) ? io_fetch_line_i : s2_line_q;
       s3_row_q  <= s2_row;
     end
     if (s3_valid_q) begin
-      s4_line_q <= s3_line_q;
-      s4_row_q  <= s3_row_q;
+      if (s3_io_merge) begin
+        s4_line_q <= io_merge(s3_line_q.data, s3_strb_q, mshr_line_i);
+      end else if (s3_mshr_line) begin
+        s4_line_q <= mshr_line_i;
+      end else begin
+        s4_line_q <= s3_line_q;
+      end
+      s4_row_q <= s3_row_q;
     end
   end
 
@@ -635,10 +708,7 @@ module svl2_tagpipe #(
       s2_strb_q <= s1_strb;
     end
     if (s2_valid_q) begin
-      s3_strb_q <= s2_op_q.io_fetch ? io_fetch_strb_i : s2_strb_q;
-    end
-    if (s3_valid_q) begin
-      s4_strb_q <= s3_strb_q;
+      s3_strb_q <= (s2_op_q.io_fetch || s2_io_merge) ? io_fetch_strb_i : s2_strb_q;
     end
   end
 
@@ -674,7 +744,6 @@ module svl2_tagpipe #(
       .s4_way_i          (s4_way_q),
       .s4_victim_line_i  (s4_victim_line),
       .s4_line_i         (s4_line_q),
-      .s4_strb_i         (s4_strb_q),
       .alloc_idx_i       (alloc_idx_i),
       .mshr_cmd_valid_o  (mshr_cmd_valid_o),
       .mshr_cmd_o        (mshr_cmd_o),

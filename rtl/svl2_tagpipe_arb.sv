@@ -295,7 +295,7 @@ module svl2_tagpipe_arb #(
   always_comb begin
     if (take_mshr) begin
       s1_op_o   = mshr_cand;
-      s1_line_o = mshr_op_i.line_data;
+      s1_line_o = '0;
     end else if (take_cmo) begin
       s1_op_o   = cmo_cand;
       s1_line_o = '0;

@@ -12,17 +12,16 @@ module svl2_tagpipe_cmd #(
     input logic rst_ni,
 
     // s4 op, its decision and the way it decided on
-    input logic                                           s4_valid_i,
+    input logic                               s4_valid_i,
     // s4 keeps the whole op, although replay, rsv, the snoop result and the way end in s3
     /* verilator lint_off UNUSEDSIGNAL */
-    input pipe_op_t                                       s4_op_i,
-    input decision_t                                      s4_dec_i,
-    input way_entry_t                                     s4_entry_i,
+    input pipe_op_t                           s4_op_i,
+    input decision_t                          s4_dec_i,
+    input way_entry_t                         s4_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 [            WayBits-1:0] s4_way_i,
-    input svl2_pkg::line_addr_t                           s4_victim_line_i,
-    input svl2_pkg::svl2_line_t                           s4_line_i,
-    input logic                 [svl2_pkg::LineBytes-1:0] s4_strb_i,
+    input logic                 [WayBits-1:0] s4_way_i,
+    input svl2_pkg::line_addr_t               s4_victim_line_i,
+    input svl2_pkg::svl2_line_t               s4_line_i,
 
     // mshr unit
     input  logic                     [MshrBits-1:0] alloc_idx_i,
@@ -121,14 +120,10 @@ module svl2_tagpipe_cmd #(
     mshr_cmd_o.replay_done = s4_dec_i.replay_done;
     mshr_cmd_o.kind = s4_op_i.kind;
 
-    // io write: the line and strobes go to the mshr, which merges them over the old data
+    // io write; its bytes stay in the io bridge until the install pass reads them
     mshr_cmd_o.io_write = (s4_op_i.kind == OP_IO_WRITE);
     mshr_cmd_o.io_install = s4_dec_i.io_install;
     mshr_cmd_o.io_base = s4_dec_i.io_base;
-    if (s4_op_i.kind == OP_IO_WRITE) begin
-      mshr_cmd_o.io_strb = s4_strb_i;
-      mshr_cmd_o.io_line = s4_line_i;
-    end
 
     // a maintenance transaction keeps its own line as the victim record; INV drops the data,
     // and CLEAN snoops through the request path and leaves the line in place

@@ -199,7 +199,7 @@ module svl2_top
   logic [Cfg.banks-1:0] wbuf_req_cmo;
   logic [Cfg.banks-1:0] wbuf_gnt_valid;
   logic [Cfg.banks-1:0][WbufBits-1:0] wbuf_gnt_idx;
-  logic [Cfg.banks-1:0] wbuf_l2_next;
+  logic [Cfg.banks-1:0] snprsp_hold;
   logic [Cfg.banks-1:0] wbuf_l2_valid;
   logic [Cfg.banks-1:0][WbufBits-1:0] wbuf_l2_idx;
   svl2_line_t [Cfg.banks-1:0] wbuf_l2_data;
@@ -313,7 +313,7 @@ module svl2_top
       .bank_snp_valid_i       (bank_snp_valid),
       .bank_snp_i             (bank_snp),
       .bank_snp_pop_o         (bank_snp_pop),
-      .bank_victim_next_i     (wbuf_l2_next),
+      .bank_victim_next_i     (snprsp_hold),
       .bank_snprsp_valid_o    (bank_snprsp_valid),
       .bank_snprsp_o          (bank_snprsp),
       .bank_ack_valid_o       (bank_ack_valid),
@@ -375,7 +375,7 @@ module svl2_top
         .wbuf_req_cmo_o    (wbuf_req_cmo[b]),
         .wbuf_gnt_valid_i  (wbuf_gnt_valid[b]),
         .wbuf_gnt_idx_i    (wbuf_gnt_idx[b]),
-        .wbuf_l2_next_o    (wbuf_l2_next[b]),
+        .snprsp_hold_o     (snprsp_hold[b]),
         .wbuf_l2_valid_o   (wbuf_l2_valid[b]),
         .wbuf_l2_idx_o     (wbuf_l2_idx[b]),
         .wbuf_l2_data_o    (wbuf_l2_data[b]),

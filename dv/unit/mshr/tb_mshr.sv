@@ -105,6 +105,10 @@ module tb_mshr #(
   logic wbuf_snp_valid_o;
   logic [WbufBits-1:0] wbuf_snp_idx_o;
   svl2_line_t wbuf_snp_data_o;
+  logic line_rd_i;
+  logic [MshrBits-1:0] line_rd_mshr_i;
+  svl2_line_t line_o;
+  logic snp_hold_o;
 
   svl2_mshr #(
       .Cfg(Cfg)
@@ -171,7 +175,12 @@ module tb_mshr #(
       .io_rsp_ok_i           (1'b0),
       .io_base_valid_i       (1'b0),
       .io_base_mshr_i        ('0),
-      .io_base_line_i        ('0)
+      .io_base_line_i        ('0),
+      .line_rd_i             (line_rd_i),
+      .line_rd_mshr_i        (line_rd_mshr_i),
+      .line_o                (line_o),
+      .snp_hold_o            (snp_hold_o),
+      .io_base_busy_o        ()
   );
 
   svl2_snoop #(
@@ -334,6 +343,10 @@ module tb_mshr #(
   int cov_lock_victim_probe;
   int cov_retry;
   int cov_grant_ack_clear;
+  int cov_snp_data_held;
+  int cov_line_checked;
+  // the mshr unit asked the port to hold dirty snoop data for the next cycle
+  bit snp_hold_prev;
 
   function automatic void fail(string msg);
     $display("ERROR cycle %0d: %s", cyc, msg);
@@ -498,6 +511,8 @@ module tb_mshr #(
     bit vic_dirty;
     bit vic_excl;
     logic [C-1:0] vic_pres;
+    bit line_check;
+    svl2_line_t line_want;
   } stage_t;
 
   stage_t st[3];
@@ -718,6 +733,10 @@ module tb_mshr #(
   int s4_grant_core;
 
   task automatic step_a();
+    // the op in s2 reads its line, which comes back in s3
+    line_rd_i = st[0].valid && st[0].from_mshr;
+    line_rd_mshr_i = MshrBits'(st[0].op.mshr);
+
     cmd_valid_i = 1'b0;
     cmd_i = '0;
     snoop_cmd_i = '0;
@@ -859,6 +878,12 @@ module tb_mshr #(
         snoop_plan_t p;
         p = rsps[i].victim ? vic_plan[rsps[i].mshr][rsps[i].core]
                            : req_plan[rsps[i].mshr][rsps[i].core];
+        // the port holds every dirty response in a held cycle; stopping here keeps each
+        // core's responses in order
+        if (snp_hold_prev && p.dirty) begin
+          cov_snp_data_held++;
+          break;
+        end
         snprsp_valid_i = 1'b1;
         snprsp_i.core = 2'(rsps[i].core);
         snprsp_i.id.bank = 1'b0;
@@ -1120,6 +1145,10 @@ module tb_mshr #(
   task automatic take_op();
     int m;
     svl2_mshr_op_t op;
+    bit want_line;
+    svl2_line_t want;
+    want_line = 1'b0;
+    want = '0;
     op = op_o;
     m  = int'(op.mshr);
     if (op.rsv && is_core(op.req.src) && !(grant_ok_i[op.req.src] && rsp_ok_i[op.req.src])) begin
@@ -1143,10 +1172,12 @@ module tb_mshr #(
               && ent[m].beat_cyc < cyc && !ent[m].pass_taken && !ent[m].deferred)) begin
           fail($sformatf("unexpected FILL of mshr %0d", m));
         end
-        if (op.line_data != ent[m].fill_line || op.fill_err != ent[m].fill_err
-            || int'(op.way) != ent[m].way || op.req != ent[m].req) begin
-          fail($sformatf("FILL of mshr %0d carries wrong data, error, way or request", m));
+        if (op.fill_err != ent[m].fill_err || int'(op.way) != ent[m].way
+            || op.req != ent[m].req) begin
+          fail($sformatf("FILL of mshr %0d carries wrong error, way or request", m));
         end
+        want_line = 1'b1;
+        want = ent[m].fill_line;
         if (op.rsv != core_ok_now(op.req.src)) begin
           fail($sformatf(
                "FILL of mshr %0d rsv %0d while the requester may be granted %0d",
@@ -1167,7 +1198,6 @@ module tb_mshr #(
           fail($sformatf("unexpected SNPDONE of mshr %0d", m));
         end
         if (C'(op.snp_keep) != ent[m].snp_keep || op.snp_dirty != ent[m].snp_dirty
-            || (ent[m].snp_dirty && op.line_data != ent[m].snp_dirty_data)
             || op.req != ent[m].req || int'(op.way) != ent[m].way) begin
           fail($sformatf(
                "SNPDONE of mshr %0d: keep %b dirty %0d, expected keep %b dirty %0d",
@@ -1182,6 +1212,8 @@ module tb_mshr #(
           fail($sformatf(
                "SNPDONE of mshr %0d rsv %0d, expected %0d", m, op.rsv, core_ok_now(op.req.src)));
         end
+        want_line = ent[m].snp_dirty;
+        want = ent[m].snp_dirty_data;
         if (ent[m].snp_keep != '0) cov_keep++;
         if (ent[m].snp_dirty) cov_req_dirty++;
         ent[m].pass_taken = 1'b1;
@@ -1268,6 +1300,8 @@ module tb_mshr #(
     st_new.rsv_core = op.rsv && is_core(op.req.src);
     st_new.way = int'(op.way);
     st_new.allowed = '1;
+    st_new.line_check = want_line;
+    st_new.line_want = want;
   endtask
 
   // the command of the op in s4, applied to the model
@@ -1420,6 +1454,16 @@ module tb_mshr #(
 
   task automatic step_c();
     check_lookups();
+
+    // line data of the pass in s3
+    if (st[1].valid && st[1].line_check) begin
+      cov_line_checked++;
+      if (line_o != st[1].line_want) begin
+        fail($sformatf("line data of the %s pass of mshr %0d wrong", st[1].op.kind.name(),
+                       int'(st[1].op.mshr)));
+      end
+    end
+    snp_hold_prev = snp_hold_o || (snprsp_valid_i && snprsp_i.dirty);
 
     // inputs delivered this cycle
     if (fill_valid_i) begin
@@ -1709,6 +1753,8 @@ module tb_mshr #(
   endfunction
 
   task automatic idle_inputs();
+    line_rd_i = 1'b0;
+    line_rd_mshr_i = '0;
     cmd_valid_i = 1'b0;
     cmd_i = '0;
     snoop_cmd_i = '0;
@@ -1824,11 +1870,13 @@ module tb_mshr #(
     $display("coverage: done_before_vic %0d deferred %0d lock_victim_probe %0d retry %0d",
              cov_done_before_vic, cov_deferred, cov_lock_victim_probe, cov_retry);
     $display("coverage: ack_clear %0d closed_wait %0d", cov_grant_ack_clear, cov_closed_wait);
+    $display("coverage: lines checked %0d snoop data held %0d", cov_line_checked,
+             cov_snp_data_held);
     if (cov_takeover == 0 || cov_replay_line == 0 || cov_replay_victim == 0
         || cov_replay_pinned == 0 || cov_snoop_held == 0 || cov_keep == 0 || cov_req_dirty == 0
         || cov_vic_l1_dirty == 0 || cov_read_after_vread == 0 || cov_done_before_vic == 0
         || cov_deferred == 0 || cov_lock_victim_probe == 0 || cov_grant_ack_clear == 0
-        || cov_closed_wait == 0) begin
+        || cov_closed_wait == 0 || cov_line_checked == 0) begin
       fail("a required scenario was not exercised");
     end
     if (errors == 0) $display("PASS tb_mshr cfg %0d seed %0d cycles %0d", CfgSel, seed, cyc);

@@ -1,6 +1,7 @@
 UNIT_MSHR_DIR := $(BUILD)/unit/mshr
 UNIT_MSHR_RTL := rtl/svl2_pkg.sv rtl/svl2_fifo.sv rtl/svl2_rr_arb.sv rtl/svl2_wait_pool.sv \
-  rtl/svl2_mshr_pick.sv rtl/svl2_mshr_victim.sv rtl/svl2_mshr_free.sv rtl/svl2_mshr.sv \
+  rtl/svl2_sram_1r1w.sv rtl/svl2_mshr_pick.sv rtl/svl2_mshr_victim.sv rtl/svl2_mshr_free.sv \
+  rtl/svl2_mshr_line.sv rtl/svl2_mshr.sv \
   rtl/svl2_snoop.sv
 UNIT_MSHR_SEEDS ?= 1 2 3 4 5 6 7 8
 UNIT_MSHR_CYCLES ?= 20000

@@ -266,6 +266,9 @@ module tb_tagpipe #(
   logic mshr_valid;
   svl2_mshr_op_t mshr_op;
   logic mshr_ready;
+  logic mshr_line_rd;
+  logic [MshrBits-1:0] mshr_line_rd_mshr;
+  svl2_line_t mshr_line;
   logic [SetBits-1:0] pin_set;
   logic [Ways-1:0] pin_ways;
   logic [MshrBits-1:0] pin_holder;
@@ -336,6 +339,9 @@ module tb_tagpipe #(
       .mshr_op_valid_i   (mshr_valid),
       .mshr_op_i         (mshr_op),
       .mshr_op_ready_o   (mshr_ready),
+      .mshr_line_rd_o    (mshr_line_rd),
+      .mshr_line_rd_mshr_o(mshr_line_rd_mshr),
+      .mshr_line_i       (mshr_line),
       .pin_set_o         (pin_set),
       .pin_ways_i        (pin_ways),
       .pin_holder_i      (pin_holder),
@@ -388,7 +394,8 @@ module tb_tagpipe #(
       .io_rsp_pop_i      (1'b0),
       .io_fetch_txn_o    (),
       .io_fetch_line_i   ('0),
-      .io_fetch_strb_i   ('0)
+      .io_fetch_strb_i   ('0),
+      .io_base_busy_i    (1'b0)
   );
 
   // address helpers
@@ -613,6 +620,9 @@ module tb_tagpipe #(
   // current offers
   bit offer_mshr;
   svl2_mshr_op_t offer_mshr_op;
+  svl2_line_t offer_mshr_line;
+  // the line of each mshr as its ram holds it, written when a pass that carries it is taken
+  svl2_line_t mshr_line_store[Mshrs];
   int offer_mshr_kind;
   int offer_mshr_entry;
   bit offer_port;
@@ -1408,7 +1418,7 @@ module tb_tagpipe #(
     return (!need_grant || grant_cnt[core] > 0) && (!need_rsp || rsp_cnt[core] > 0);
   endfunction
 
-  function automatic top_t op_from_mshr(svl2_mshr_op_t m);
+  function automatic top_t op_from_mshr(svl2_mshr_op_t m, svl2_line_t line);
     top_t t = top_none();
     t.valid = 1;
     t.src   = SrcMshr;
@@ -1425,7 +1435,7 @@ module tb_tagpipe #(
     t.sdirty = m.snp_dirty;
     t.way = int'(m.way);
     t.wbuf = int'(m.wbuf);
-    t.data = m.line_data;
+    t.data = (m.kind == OP_FILL || m.kind == OP_SNPDONE) ? line : '0;
     t.is_core = int'(m.req.src) < Cores;
     t.core = int'(m.req.src);
     t.rsv_grant = t.rsv && t.is_core;
@@ -1634,7 +1644,7 @@ module tb_tagpipe #(
     ok_s = 0;
     ok_p = 0;
     if (model_init && offer_mshr) begin
-      top_t t = op_from_mshr(offer_mshr_op);
+      top_t t = op_from_mshr(offer_mshr_op, offer_mshr_line);
       ok_m = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
       if (!ok_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
     end
@@ -1657,7 +1667,12 @@ module tb_tagpipe #(
     take_c = ok_c && !ok_m && !port_first;
     take_s = ok_s && !ok_m && !ok_c && !port_first;
     take_p = ok_p && (port_first || (!ok_m && !ok_c && !ok_s));
-    if (take_m) accepted = op_from_mshr(offer_mshr_op);
+    if (take_m) begin
+      accepted = op_from_mshr(offer_mshr_op, offer_mshr_line);
+      if (accepted.kind == OP_FILL || accepted.kind == OP_SNPDONE) begin
+        mshr_line_store[accepted.mshr] = offer_mshr_line;
+      end
+    end
     if (take_c) accepted = op_from_credit(offer_credit_part, offer_credit_src);
     if (take_s) accepted = op_from_scrub(offer_scrub_set, offer_scrub_way, offer_scrub_line);
     if (take_p) accepted = op_from_port(offer_port_op);
@@ -1854,7 +1869,7 @@ module tb_tagpipe #(
         o.req = mb_req[m];
         o.way = 16'(mb_way[m]);
         o.victim_line = mb_vline[m];
-        o.line_data = random_line();
+        offer_mshr_line = random_line();
         c = int'(mb_req[m].src);
         case (kinds[pick])
           OfferVread: begin
@@ -2109,6 +2124,13 @@ module tb_tagpipe #(
       step();
     end
     cycle++;
+  end
+
+  // the mshr line ram: read in s2, the line in s3
+  always @(posedge clk) begin
+    if (mshr_line_rd) begin
+      mshr_line <= mshr_line_store[mshr_line_rd_mshr];
+    end
   end
 
   // run
