@@ -56,7 +56,7 @@ module svl2_bank
     output logic                      wbuf_req_cmo_o,
     input  logic                      wbuf_gnt_valid_i,
     input  logic       [WbufBits-1:0] wbuf_gnt_idx_i,
-    output logic                      wbuf_l2_next_o,
+    output logic                      snprsp_hold_o,
     output logic                      wbuf_l2_valid_o,
     output logic       [WbufBits-1:0] wbuf_l2_idx_o,
     output svl2_line_t                wbuf_l2_data_o,
@@ -205,6 +205,12 @@ module svl2_bank
   logic [Cfg.mshrs-1:0] victim_cmo;
   // io
   logic io_base_valid;
+  logic io_base_busy;
+  logic mshr_line_rd;
+  logic [MshrBits-1:0] mshr_line_rd_mshr;
+  svl2_line_t mshr_line;
+  logic mshr_snp_hold;
+  logic wbuf_l2_next;
   logic [MaxMshrIdBits-1:0] io_base_mshr;
   svl2_line_t io_base_line;
 
@@ -241,6 +247,9 @@ module svl2_bank
       .mshr_op_valid_i   (mshr_op_valid),
       .mshr_op_i         (mshr_op),
       .mshr_op_ready_o   (mshr_op_ready),
+      .mshr_line_rd_o    (mshr_line_rd),
+      .mshr_line_rd_mshr_o(mshr_line_rd_mshr),
+      .mshr_line_i       (mshr_line),
       .pin_set_o         (pin_set),
       .pin_ways_i        (pin_ways),
       .pin_holder_i      (pin_holder),
@@ -305,7 +314,8 @@ module svl2_bank
       .io_rsp_pop_i      (io_rsp_pop_i),
       .io_fetch_txn_o    (io_fetch_txn_o),
       .io_fetch_line_i   (io_fetch_line_i),
-      .io_fetch_strb_i   (io_fetch_strb_i)
+      .io_fetch_strb_i   (io_fetch_strb_i),
+      .io_base_busy_i    (io_base_busy)
   );
 
   svl2_credit #(
@@ -440,7 +450,12 @@ module svl2_bank
       .io_rsp_ok_i           (io_rsp_ok_o),
       .io_base_valid_i       (io_base_valid),
       .io_base_mshr_i        (io_base_mshr[MshrBits-1:0]),
-      .io_base_line_i        (io_base_line)
+      .io_base_line_i        (io_base_line),
+      .line_rd_i             (mshr_line_rd),
+      .line_rd_mshr_i        (mshr_line_rd_mshr),
+      .line_o                (mshr_line),
+      .snp_hold_o            (mshr_snp_hold),
+      .io_base_busy_o        (io_base_busy)
   );
 
   svl2_snoop #(
@@ -501,7 +516,7 @@ module svl2_bank
       .rsp_valid_o      (rsp_valid_o),
       .rsp_o            (rsp_o),
       .rsp_pop_i        (rsp_pop_i),
-      .wbuf_next_o      (wbuf_l2_next_o),
+      .wbuf_next_o      (wbuf_l2_next),
       .wbuf_valid_o     (wbuf_l2_valid_o),
       .wbuf_idx_o       (data_wbuf_idx),
       .wbuf_line_o      (wbuf_l2_data_o),
@@ -527,5 +542,10 @@ module svl2_bank
   );
 
   assign wbuf_l2_idx_o = data_wbuf_idx[WbufBits-1:0];
+
+  // The port holds its dirty snoop responses for a cycle when this is set. The arrival term
+  // keeps a second line of snoop data out of the cycle after one arrives, because the mshr
+  // unit stages one line only; it is taken from the port's register to keep the path short.
+  assign snprsp_hold_o = wbuf_l2_next || mshr_snp_hold || (snprsp_valid_i && snprsp_i.dirty);
 
 endmodule

@@ -293,7 +293,7 @@ module svl2_tagpipe_arb #(
   always_comb begin
     if (take_mshr) begin
       choice_op_o   = mshr_cand;
-      choice_line_o = mshr_op_i.line_data;
+      choice_line_o = '0;
     end else if (take_cmo) begin
       choice_op_o   = cmo_cand;
       choice_line_o = '0;
