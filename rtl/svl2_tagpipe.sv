@@ -290,6 +290,7 @@ module svl2_tagpipe #(
   logic                  mshr_io_replay;
   logic                  port_op_offer;
   logic                  mshr_op_offer;
+  logic                  arb_port_ready;
 
   assign io_base_hold = (io_base_window_q != '0) || io_base_busy_i;
   assign port_io_partial = (Cfg.io_enable != 0) &&
@@ -300,12 +301,15 @@ module svl2_tagpipe #(
   assign port_op_offer = port_op_valid_i && !(io_base_hold && port_io_partial);
   assign mshr_op_offer = mshr_op_valid_i && !(io_base_hold && mshr_io_replay);
 
+  // the port takes its op when ready is high, so a held partial io write also lowers ready
+  assign port_op_ready_o = arb_port_ready && !(io_base_hold && port_io_partial);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_base_window_q <= '0;
     end else begin
       io_base_window_q <= {
-        io_base_window_q[BaseWindow-2:0], s1_valid && s1_op.kind == OP_IO_WRITE && !s1_op.io_full
+        io_base_window_q[BaseWindow-2:0], choice_valid && choice_op.kind == OP_IO_WRITE && !choice_op.io_full
       };
     end
   end
@@ -320,7 +324,7 @@ module svl2_tagpipe #(
       .init_done_i     (init_done_q),
       .port_op_valid_i (port_op_offer),
       .port_op_i       (port_op_i),
-      .port_op_ready_o (port_op_ready_o),
+      .port_op_ready_o (arb_port_ready),
       .mshr_op_valid_i (mshr_op_offer),
       .mshr_op_i       (mshr_op_i),
       .mshr_op_ready_o (mshr_op_ready_o),
