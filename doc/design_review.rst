@@ -380,15 +380,11 @@ their make target.
        cancelled it. Every operation chosen early is checked again where it writes.
      - ``ecc_merge_small`` and ``ecc_merge_full``, where a line with an injected single-bit
        error is read by a core or by the io slave and written in part by the io slave 0 to 11
-<<<<<<< HEAD
-       cycles apart, and the io bytes must be read back and no later read may find the error.
-       ``make unit-data`` (a scrub chosen with a write to its line in S4, and written one or two
-       cycles after its choice), and the assertion ``scrub_not_overwritten_a`` in every test
-=======
-       cycles apart. The io bytes must be read back and no later read may find the error. On
-       the present tree SCRUB_DROP_COUNT stays 0 in both runs, so every scrub ran before the
-       merge and the window of the finding is not known to be reached
->>>>>>> verif
+       cycles apart. The io bytes must be read back and no later read may find the error. These
+       runs are not known to reach the window itself (SCRUB_DROP_COUNT stays 0), which
+       ``make unit-data`` reaches with a scrub chosen while a write to its line is in S4 and
+       written one or two cycles after its choice. The assertion ``scrub_not_overwritten_a``
+       runs in every test
    * - R21
      - With a dirty victim the victim read runs before the AR, so the MSHR is released near
        a+68. When every MSHR is busy, the credit round trip comes after the release and a slot
