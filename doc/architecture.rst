@@ -449,8 +449,8 @@ written whole, so no RAM needs a write mask. Three sources write a row:
 Snoop data and the old line each have a staging register of one line with a pending bit per beat.
 A staged beat is written in the first cycle in which no fill beat takes that beat's RAM, the old
 line ahead of snoop data. Because the two beats of a burst arrive in consecutive cycles, each RAM
-is free at least every other cycle. The port holds a dirty snoop response of the bank in the
-cycle after snoop data arrives and while snoop data is staged, so one staged line is enough. The
+is free at least every other cycle. The port holds the bank's dirty snoop responses in the cycle
+after a dirty response arrives and while snoop data is staged, so one staged line is enough. The
 tag pipe keeps a second old line from arriving while one is staged (section Input arbiter).
 
 A flag per entry and beat records that the entry's snoop data has arrived. Snoop data is newer
