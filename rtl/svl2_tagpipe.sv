@@ -473,9 +473,9 @@ module svl2_tagpipe #(
     end
   end
 
-  // The bridge registers the slot of the mshr pass offered in s1, which is the op in s2 when
-  // s1 took it. Only mshr passes read it.
-  assign io_fetch_txn_o = mshr_op_i.req.txn;
+  // the bridge registers the slot named by the op in s1, so its line is ready in s2; only mshr
+  // passes read it
+  assign io_fetch_txn_o = s1_op_q.req.txn;
 
   // the completion pass of an io write merges the bridge's bytes over the mshr line in s3
   logic s2_io_merge;
