@@ -281,8 +281,9 @@ module svl2_tagpipe #(
 
   // Partial io writes are kept out of s1 while the old line of an earlier one is on its way to
   // the mshr unit, whose staging holds one old line and cannot refuse it. A replayed io write
-  // counts as partial because its strobes are read only in s2.
-  localparam int unsigned BaseWindow = 6;
+  // counts as partial because its strobes are read only in s2. The window starts at the choice,
+  // a cycle ahead of s1, and covers s1 to d2.
+  localparam int unsigned BaseWindow = 7;
 
   logic                  io_base_hold;
   logic [BaseWindow-1:0] io_base_window_q;
