@@ -121,7 +121,7 @@ top-level builds in the compiler cache.
 | figure | target | measured | source |
 |---|---|---|---|
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
-| aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.71 lines per cycle | `make test`, throughput_full |
+| aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.76 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 23 cycles (14 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
@@ -130,8 +130,8 @@ top-level builds in the compiler cache.
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_full |
 | the same with 24 misses in flight per core | within 5% of share | 0.021% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.005% | `make test`, fairness_equal_full |
-| streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.392 | `make test`, stream_retry_full |
+| streaming dirty misses, four cores | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
+| streaming misses with retries | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints (-915.5 ps with the MSHR line RAMs) | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 237,862 cells, 34 macros | `make synth SYN_BUILD=pnr` |
@@ -370,15 +370,15 @@ events it sees.
 | item | reason |
 |---|---|
 | isolation_pipelined_full | partition 0's hit latency p99 is 23 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (14 solo). The test's stage printout puts the extra wait in the port queue (16 cycles at p99 from REQ to the offer at S1, 5 solo) and 3 cycles in S1 arbitration, while bank 1's S1 takes 716 MSHR passes and 531 credit passes of the streams and leaves core 0's offer waiting in 448 cycles. No write of cores 1 to 3 is taken ahead of core 0's reads. Earlier attempts gave 24 cycles (PORT_WEIGHT[0] = 8), 22 (with a port loss limit of 1) and, for an arbiter that takes a core's write or read in one weighted turn, no change; four response slots per core and bank brought it from 27 to 23. The remaining wait is S1's share between the port and the MSHR and credit passes of the streams |
-| stream_dirty_full | 0.444 lines per cycle against 0.5 after two attempts. Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 72 cycles at 50 cycles of memory latency. 0.5 needs a round trip of 64 cycles or less, which needs the fill beats forwarded to the response ahead of the install pass |
-| stream_retry_full | 0.392 lines per cycle against 0.5 after two attempts (0.375 with two response slots per core and bank). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. A request refused only for want of a free MSHR would have to wait in the wait pool instead of being answered RETRY, which is not built |
+| stream_dirty_full | 0.438 lines per cycle against 0.5 after two attempts (0.444 before the S1 choice moved a cycle ahead of S1, which gives every MSHR pass one more cycle from its offer to S2). Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 72 cycles at 50 cycles of memory latency. 0.5 needs a round trip of 64 cycles or less, which needs the fill beats forwarded to the response ahead of the install pass |
+| stream_retry_full | 0.381 lines per cycle against 0.5 after two attempts (0.375 with two response slots per core and bank, 0.392 before the S1 choice moved a cycle ahead of S1). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. A request refused only for want of a free MSHR would have to wait in the wait pool instead of being answered RETRY, which is not built |
 | io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
 | io replay data path | the replay of an io write that waited on a lock reads the line and strobes of its bridge slot from the bank's S2 into S3, through the port and a multiplexer over every slot. The path has not been synthesized and is a timing risk at 333 MHz |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is back in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, which the beat-wide line RAMs cannot do yet; `make synth` of the full build therefore needs `SYNTH_MEMORY_MAX_BITS=8320` |
-| timing | `make synth` of this tree misses 333 MHz before placement by 1,071 ps (figures above), on the unbuffered nets from the S1 arbiter into the tag RAM read address and from the S4 data command into the data RAM enables. A second attempt registered the tag RAM read address and the data RAM command at the macro pins (a new stage between S1 and S2, and one ahead of the data RAM) and kept the MSHR line data in RAM wrappers, one per source of line data. Synthesized with `make synth JOBS=2` at the flow's limit of 4,096 bits, it gave 397,957 cells, 264 macros and -8.6 ps with nine failing endpoints, all on the combinational APB path from PADDR to PRDATA. It lengthens every hit and miss by two cycles (hit_latency_full 11 cycles, throughput_full 1.23 lines per cycle), and with it fairness_weighted_full misses its limit (9.4% against 5%, because partition 0's 16 misses in flight no longer carry its share) and isolation_pipelined_full rises to 31 cycles, so it is not part of this tree |
+| timing | `make synth` of the full build, last run before the tag RAM pins were registered, misses 333 MHz before placement by 1,071 ps (figures above), on the unbuffered nets from the S1 arbiter into the tag RAM read address and from the S4 data command into the data RAM enables. The tag RAM now takes every pin from flops in its wrapper, one address and enable copy per macro column, loaded by a choice made a cycle ahead of S1 without a new stage. `make synth SYN_TOP=svl2_tagpipe JOBS=2` gives a worst slack of 288.1 ps with no failing endpoint (306.5 ps before), and the macro pins are reached 125 to 135 ps after the clock (the read address 2,229 ps after it before, counting the third of a cycle allowed at the port). The path from the port's queue heads through its pick into the tag pipe crosses units, and the full build has not been synthesized since. The data RAM enables are unchanged. An earlier attempt registered the tag RAM read address and the data RAM command at the macro pins (a new stage between S1 and S2, and one ahead of the data RAM) and kept the MSHR line data in RAM wrappers, one per source of line data. Synthesized with `make synth JOBS=2` at the flow's limit of 4,096 bits, it gave 397,957 cells, 264 macros and -8.6 ps with nine failing endpoints, all on the combinational APB path from PADDR to PRDATA. It lengthens every hit and miss by two cycles (hit_latency_full 11 cycles, throughput_full 1.23 lines per cycle), and with it fairness_weighted_full misses its limit (9.4% against 5%, because partition 0's 16 misses in flight no longer carry its share) and isolation_pipelined_full rises to 31 cycles, so it is not part of this tree |
 | area of the pnr build | 237,862 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota, svl2_credit and svl2_snoop have been laid out clean. The MSHR, tag pipe, data, memory and port units have not |
 | module size | svl2_port_link.sv and svl2_mem_wbuf.sv (about 760 lines each) are over the 600 lines of logic past which a module is split. svl2_tagpipe.sv and svl2_mshr.sv are split, with 539 and 431 lines of logic |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
