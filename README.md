@@ -128,8 +128,8 @@ top-level builds in the compiler cache.
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.0 cycles, 65,538 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.042 per cycle | `make test`, cmo_rate_full |
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_full |
-| the same with 24 misses in flight per core | within 5% of share | 0.021% | `make test`, fairness_weighted_deep_full |
-| memory lines per partition, equal weights | within 3% of share | 0.005% | `make test`, fairness_equal_full |
+| the same with 24 misses in flight per core | within 5% of share | 0.016% | `make test`, fairness_weighted_deep_full |
+| memory lines per partition, equal weights | within 3% of share | 0.000% (9,376 lines each) | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
