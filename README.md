@@ -41,6 +41,7 @@ register file. The io build adds a 128-bit I/O-coherent AXI4 slave for an accele
 | doc/registers.rst | register map |
 | doc/architecture.rst | microarchitecture reference, protocol models |
 | doc/design_review.rst | design review findings and the tests that cover them |
+| doc/verification.rst | test flow, coverage, planted faults, proofs, synthesis and layout runs behind the figures below |
 | include/svl2_regs.h | register offsets and fields for software |
 
 ## Building and testing
@@ -63,41 +64,11 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make model-faults` | applies each planted fault of `model/faults.tsv` to a copy of its run's model, and every copy must fail its run (outside CI) |
 | `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
+| `make netlist-check` | the smoke test on the synthesized netlist of the pnr build in Verilator, and an Icarus run of the netlist from X that checks every control output after reset (outside CI) |
 
-The test command is `make ci`. It runs lint and elab, then the unit tests, then the top-level
-lists of both builds side by side, then the coverage report and the planted faults, and ends with
-the line that counts the top-level tests of both builds. The unit and top-level tests of `make ci`
-are built with Verilator's line, branch and cover-point coverage, so the coverage report comes
-from the tests that CI runs anyway. `make test` builds the same tests without coverage.
-
-The top-level testbench is built once per configuration, and every test of that configuration
-runs on the one binary. Verilator's split files are compiled ungrouped (`--output-groups 0`), so
-that every make job has work. The test sequences are initial processes that Verilator emits as
-one coroutine of about 100,000 lines, which it cannot split, so `dv/run_tests.py` compiles the
-files that hold only initial processes at -O0 and the rest of the model at Verilator's -Os. On
-CfgSmall that file took more than 850 s of CPU at -Os and 45 s at -O0. When ccache is installed,
-make hands it to every Verilator build with the tree as its base directory, so the unit builds,
-the top-level builds and the planted faults share one cache, and a planted fault recompiles only
-the generated files whose text it changes.
-
-`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the tree in
-`build/mutant_work` and runs the row's test, which has to fail. A row is found by its text, and
-its line number only chooses among equal lines. A row that survives, runs past the time limit,
-no longer finds its text or does not build fails the run. A unit makefile prints a build FAIL
-line when its build fails, and a top-level build that fails runs no test, so neither counts as a
-kill. A survivor is proved equivalent by its scripts in `dv/mutants/equiv/` (eqy, or a SymbiYosys
-miter for a reset value), which compare the unit as shipped with the copy and must pass in the
-same run, or waived by a line of `dv/mutants/waivers.tsv` that gives the reason why it is
-equivalent. The rows M31 to M48 were drawn with
-`python3 dv/mutants/draw.py --per-unit 2 --seed 2026` over the register file, credit, quota,
-token, replacement, maintenance and io units, as `dv/mutants/README.md` records.
-
-`make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache,
-took 2,893 s (48.2 minutes) on eight cores shared with one layout run: 789 s up to the top-level
-tests, most of it the unit tests on coverage models (623 s), 694 s for the two top-level lists
-side by side, then the coverage report and about 1,400 s for the 48 planted faults. The planted
-faults' top-level builds are built without coverage, so they no longer find the objects of the
-top-level builds in the compiler cache.
+The test command is `make ci`, which `.ci/run` calls after installing its Debian packages. It
+ends with the line that counts the top-level tests of both builds. The flow behind each command
+is described in doc/verification.rst.
 
 ## Features
 
@@ -128,10 +99,20 @@ top-level builds in the compiler cache.
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.0 cycles, 65,538 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.042 per cycle | `make test`, cmo_rate_full |
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_full |
+<<<<<<< ours
+| the same with 24 misses in flight per core | within 5% of share | 0.021% | `make test`, fairness_weighted_deep_full |
+| memory lines per partition, equal weights | within 3% of share | 0.005% | `make test`, fairness_equal_full |
+| streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
+| streaming misses with retries | 0.5 lines per cycle | 0.392 | `make test`, stream_retry_full |
+| miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 70 / 70 cycles | `make test`, stream_dirty_full |
+| the same in the stream with retries, from the granted request / from its first send | | 73 / 86 cycles, 349 / 657 cycles | `make test`, stream_retry_full |
+| WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 49 cycles | `make test`, spinlock_small and spinlock_full |
+=======
 | the same with 24 misses in flight per core | within 5% of share | 0.016% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.000% (9,376 lines each) | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
+>>>>>>> theirs
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints (-915.5 ps with the MSHR line RAMs) | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 237,862 cells, 34 macros | `make synth SYN_BUILD=pnr` |
@@ -145,225 +126,6 @@ top-level builds in the compiler cache.
 | RTL branch points hit, both builds | 90% per file and for the block | 100% (908 of 908) | `make ci` (coverage report) |
 | test plan cover points hit | every point | 130 of 130 | `make ci` (coverage report) |
 | RTL lines and branches, cpu build alone / io build alone | | 99.1% and 96.6% / 99.2% and 98.9% | `make ci` (build reports) |
-
-The full build was synthesized three times with `make synth JOBS=2` or `JOBS=4`. On the tree before
-the storage moves and timing fixes, with `SYNTH_MEMORY_MAX_BITS=8320`, it gave 553,343 cells, 192
-macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the write-back buffer
-lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and quota fixes, at the
-flow's limit of 4,096 bits and before the maintenance and io units were merged, it gave the 374,624
-cells, 240 macros and -915.5 ps in the table, and the paths below. The MSHR line data is back in
-flops in the tree as it stands (see the known issues). The integrated tree, with maintenance and io
-and with the MSHR line data in flops, was synthesized once with `make synth JOBS=4
-SYNTH_MEMORY_MAX_BITS=8320` before the last review fixes: 564,482 cells, 216 macros and a worst
-slack of -1,071.3 ps with 2,656 failing endpoints in 3,744 s. Its worst paths are the same two
-unbuffered macro nets, into the tag RAM read address from the S1 arbiter (-1,071.3 ps) and from
-s4_valid_q into the data RAM enables (-293.9 ps), and the MSHR units are 180,128 cells of it,
-because of the line data in flops. Each synthesis run of the full build takes 45 to 95 minutes.
-No synthesis has been run since the full builds went from two to four response slots per core and
-bank, which adds 16 response slots of one response message each over the two banks, nor since
-the tag pipe and MSHR units were split into smaller modules.
-The pnr figures come from `make synth SYN_BUILD=pnr JOBS=2` on the integrated tree before the io
-write wait, the maintenance fixes and error injection were added (974 s). Layout was run once on
-svl2_csr alone, on an earlier tree, to check the flow: every net routed, no router DRC violation,
-and setup and hold slack positive at both corners. `make pnr PNR_UNITS=svl2_tokens` laid out the
-token unit on the same tree as the pnr figures: 7,554 cells, all 7,806 signal nets routed, no
-router DRC violation, and setup and hold slack of 222.6 ps and 18.8 ps at the slow corner and
-624.1 ps and 39.0 ps at the fast corner. `make pnr PNR_UNITS="svl2_quota svl2_credit svl2_snoop"`
-laid out the quota, credit and snoop units on the tree before the tag pipe and MSHR split, with
-every signal net routed, no router DRC violation and positive setup and hold slack at both
-corners.
-
-| unit | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) |
-|---|---|---|---|---|---|
-| svl2_quota | 2,275 | 424.7 | 27.6 | 712.8 | 31.7 |
-| svl2_credit | 3,633 | 136.4 | 15.8 | 583.7 | 27.2 |
-| svl2_snoop | 7,122 | 463.4 | 15.9 | 710.9 | 32.2 |
-
-No other unit has been laid out on this tree.
-
-The ten worst endpoints of the full build, one per register, are these. The step column is the
-largest single delay on the path. Before placement a net into many macro pins has no buffers,
-and that one net then costs 1.2 to 1.9 ns.
-
-| rank | slack (ps) | step (ps) | from | to |
-|---|---|---|---|---|
-| 1 | -915.5 | 1,180 | u_tagpipe, S1 input arbiter | u_tagpipe, s2_op_q, through the tag RAM read address (36 macros) |
-| 2 | -522.7 | 1,180 | u_tagpipe, S1 input arbiter | u_tagpipe, tag RAM read address |
-| 3 | -519.0 | 1,936 | u_tagpipe, s4_valid_q | u_data, data RAM enable (60 macros) |
-| 4 | -275.5 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_entry_q |
-| 5 | -269.3 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_line_o |
-| 6 | -269.1 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_way_o |
-| 7 | -269.1 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_set_o |
-| 8 | -197.3 | 1,936 | u_tagpipe, s4_valid_q | u_data, scrub_live_q |
-| 9 | -179.4 | 1,936 | u_tagpipe, s4_valid_q | u_csr, scrub_drop_q |
-| 10 | 80.0 | 69 | port apb_paddr_i | port apb_prdata_o |
-
-By unit, 2,256 failing endpoints are in u_data (worst -519.0 ps), 374 in u_tagpipe (worst
--915.5 ps) and 2 in u_csr (worst -179.4 ps). The worst path of each of these units crosses one
-of the two unbuffered macro nets. The S2 tag compare and victim choice meet timing with 684 ps to
-spare at s3_entry_q, measured on the netlist before the changes.
-
-The cells and flops of the pnr build by unit, banks summed, are these. A logic cell counts for
-the unit whose flops, macros or output ports it feeds, and as shared when it feeds several units
-(`make synth SYN_BUILD=pnr`, report step of `syn/synth_timing.tcl`).
-
-| unit | cells | flops |
-|---|---|---|
-| u_port | 46,936 | 9,084 |
-| u_mshr, two banks | 43,967 | 5,730 |
-| u_data, two banks | 43,033 | 7,672 |
-| u_tagpipe, two banks | 31,246 | 5,240 |
-| u_mem | 21,800 | 4,453 |
-| u_snoop, two banks | 14,257 | 2,108 |
-| u_csr | 5,626 | 1,369 |
-| u_tokens | 5,073 | 269 |
-| u_credit, two banks | 4,913 | 908 |
-| u_cmo_seq | 2,704 | 583 |
-| u_quota, two banks | 2,659 | 186 |
-| shared by several units | 11,013 | 0 |
-| output ports only | 4,412 | 0 |
-| svl2_bank wrapper | 8 | 8 |
-| no load | 249 | 0 |
-| total, macros included | 237,896 | 37,610 |
-
-The block is more than five times the 40,000 cells of one layout run, and the port and both
-data units are above it as well, so `make pnr` lays out svl2_csr, svl2_tokens, svl2_quota,
-svl2_credit, svl2_snoop, svl2_mshr, svl2_tagpipe, svl2_data, svl2_mem, svl2_port_bank_arb and
-svl2_port_link one at a time at the pnr sizes, from the one config and SDC. The glue of
-svl2_port, svl2_bank and svl2_top is not laid out.
-
-The coverage figures count Verilator's line points (one per statement block) and branch points
-over the RTL files, merged over every configuration and instance, from the unit testbenches and
-the whole top-level lists of both builds, known issues included. `make coverage` writes a report
-of the cpu build, one of the io build and one of the block over both builds, and only the block
-report decides. It fails when a file or the block is below 90% of its lines or of its branches,
-when a cover point is not hit, when an exclusion matches no point, when a test or unit run fails,
-and when a test of either list leaves no data file. The build reports give the same figures for
-one build and are not held to the target, because the io arms of shared files cannot be reached
-in the cpu build and the io cover points have no instance there. The exclusions are listed with
-their reasons in `dv/coverage/exclusions.txt`. They are assertion-only code, unreachable defaults
-of full cases, the RAM wrappers' elaboration-time macro choice, and arms that only a build
-parameter of no simulated configuration reaches (one bank, an odd number of partitions). The
-cover points are cover properties in `dv/tb/svl2_tb_cover.sv`, bound by module type into the tag
-pipe, MSHR, memory, write-back buffer, token, data, maintenance sequencer and io bridge units, and
-`build/coverage/report.txt` lists each with its count.
-
-The figures in the table come from the coverage report of the final `make ci` run of this tree
-(figure in Building and testing). The one line point left unhit is the io bridge's default arm of
-its response case, which only a grant sent to the bridge would reach. The register file's counter
-saturation arm is reached only by `ecc_count_saturation_small`, which presets the counter through
-the hierarchy with a force, because software cannot preset it. The cpu build report alone has
-three files below 90% (the tag pipe arbiter, the decision unit and the MSHR unit), whose missing
-points the runs of the io build reach, and 101 of the 130 cover points, because the io cover
-points have no instance in the cpu build.
-
-## Formal verification
-
-`make formal` runs the SymbiYosys proofs at the formal build (`CfgFormal`: 2 cores, 1 bank,
-2 sets, 2 ways, 2 MSHRs, 2 wait entries, 2 partitions). It prints one line per proof with its
-result and its depth, then the total time, and fails on any failed, undecided or unreached
-result.
-
-The bank proofs drive one `svl2_bank` (tag pipe, replacement, MSHRs, wait pool, snoop unit,
-data unit, quota and credit units) from `formal/svl2_fv_bank.sv`. Two abstract L1s with their
-port queues and an abstract memory close it. They follow the Interface Specification (sections
-Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
-addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
-one write transaction open, may drop a clean line or write an E line silently at any time, and
-answers snoops from the line's state, with a WriteBack in flight counted as modified. The
-memory answers only reads that it took, may answer a fill with an error, and has one
-write-back buffer. The port offers an operation only when the bank's busy-set, grant-entry and
-response-slot rules allow it. The data path is cut: the data RAM output is a free input and
-the RAM holds no bit errors, so no scrub is queued. Tokens are free inputs, the ceilings are
-free and steady between one and two MSHRs, as PART_MSHR allows, the minimums are zero and every
-way is allowed to both partitions. The bank's maintenance step input is tied low and the formal
-build has no io slave, so no proof includes maintenance steps or io requests. Every
-proof reads its sources with slang's unconnected-input-port warning turned into an error, so
-that a port added to a unit stops the proof instead of becoming a free input.
-
-| property | proof | method | depth | result |
-|---|---|---|---|---|
-| one transaction per line: no two MSHRs lock one line, request or victim (`one_transaction_per_line_a`) | bank_prove | smtbmc yices, k-induction with 37 lemmas | unbounded (k = 3) | pass |
-| the directory is consistent (`dir_consistent_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
-| a write outcome only for a write in the bank (`outcome_expected_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
-| a snoop never overtakes an unacknowledged grant (`snoop_after_ack_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
-| MSHRs charged to a partition never above its ceiling (`mshr_ceiling_a`) | bank_prove | smtbmc yices, k-induction | unbounded (k = 3) | pass |
-| single writer: no other core holds a line that a core holds in E or M (`single_writer_a`), and the E or M holder is the recorded exclusive owner or has its victim snoop due (`owner_recorded_a`) | bank | abc bmc3 | 28 | pass, bounded only |
-| inclusion: every line an L1 holds has its presence bit or an MSHR victim record with its snoop due (`inclusion_a`) | bank | abc bmc3 | 28 | pass, bounded only |
-| nothing duplicated: every grant, RETRY and COMP answers an open request of its core, and every CREDIT one RETRY of its partition (`response_expected_a`) | bank | abc bmc3 | 28 | pass, bounded only |
-| every write has its outcome and COMP within 5 cycles (`grant_bound_write_a`), with seven phase lemmas | bank_bound_prove.closed | smtbmc yices, k-induction | unbounded (k = 3) | pass |
-| every read-class request is granted and every RETRY credited within N = 40 cycles (`grant_bound_read_a`, `grant_bound_credit_a`) | bank_bound_prove.bound | smtbmc yices, k-induction | unbounded (k = 3) | induction counterexample, not proved (fails) |
-| grant within 22 cycles for the requests taken in the first cycles after the invalidation walk, with the invariants above also asserted | bank_bound | abc bmc3 | 28 | pass |
-
-`bank` asserts all nine bank invariants to depth 28, and `bank_prove` proves the five in the
-table unbounded. The lemmas of `formal/svl2_fv_bank_lemmas.sv` are assertions proved by the same
-induction, never assumptions on design state: the tag pipe's stage rows against the tag RAM,
-MSHRs against the tag RAM and each other, the wait pool, credit reservations and partition
-charges, each core's open transactions, slot and grant entry counts, snoops queued and answered,
-and the abstract memory. The other four invariants need lemmas that tie each line's state in an
-L1 to the snoop answers, keep bits and grants in flight, and the drafted set does not yet close.
-
-The grant bound assumes what section Guarantees of the Interface Specification states: the
-memory finishes each read within M = 2 cycles and grants a waiting write-back buffer within M
-cycles, each L1 takes a response or snoop within K = 1 cycle and answers a snoop or sends an
-ACK within K cycles, and tokens and ceilings never refuse. `formal/bound.f` gives M, K and N to
-both bound proofs. Each core has a wait counter for its open read-class request, its RETRY and
-its write, and each counter stops only at the answer to its own request. The phase lemmas of
-`formal/svl2_fv_bound_lemmas.sv` bound the age of an operation in each stage of the pipe and of
-an MSHR pass. The bounds of the MSHR wait, grant, hold and replay phases are not yet proved, and
-neither are reads that went through the wait pool, so the read and credit halves of the bound
-stay open. The write counter counts the time in the bank, not the wait of a parked write for its
-snoop answer before it is offered again.
-
-Each `bank_reach` task removes the invariants, asserts that one corner case never happens and
-searches up to depth 32 for the trace that breaks it. Every search uses prompt L1s
-(`SVL2_FV_PROMPT`), which take every response and snoop in the cycle of its offer and answer as
-soon as the port can carry the answer, and L1 lines from set 0 only (`SVL2_FV_SET0_LINES`). All
-but the fill error search also use a prompt memory (`SVL2_FV_PROMPT_MEMORY`) and clean fills
-(`SVL2_FV_NO_FILL_ERROR`), and all but the RETRY search no refusals (`SVL2_FV_NO_REFUSAL`). The
-bank proof allows all of these choices, so each trace is a run of the bank proof. A task passes
-only when the step of its trace lies within the depth of the bank proof, and a case reached later
-or not at all fails `make formal`. The reset walk and the memory latency are already at their
-minimum, so the step counts come from the bank's own latencies.
-
-| corner case | bank_reach task | reached in step |
-|---|---|---|
-| a WriteBack completion | writeback_completion | 27 |
-| a WriteBack racing a snoop | writeback_snoop_race | 21 |
-| a dataless CleanUnique grant | dataless_grant | 38 in a search to depth 44, beyond depth 28 (fails) |
-| a CleanUnique that loses and becomes a ReadUnique | clean_unique_lost | not by step 43 of a search to depth 44 (fails) |
-| a dirty victim write-back | dirty_victim_writeback | 29, beyond depth 28 (fails) |
-| a fill with SLVERR while a secondary miss waits | fill_error_with_waiter | 12 |
-| a RETRY followed by its CREDIT | retry_then_credit | 18 |
-
-The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
-target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
-replay), the wait pool (order, no loss or duplicate), the memory master (one write per line in
-flight, no read of a pending line, by k-induction over 12 cycles), the core link (credit
-conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservations of a
-partition never above its ceiling). The snoop proof holds the maintenance victim input low and
-leaves the write-back buffer request of each victim free.
-
-On this tree, `make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"`
-passed the six unit proofs in 42 s, and `make formal JOBS=2 FORMAL_PROOFS="bank_prove
-bank_bound_prove.closed"` passed both in 118 s and 120 s. The other bank tasks were run on their
-own with `formal/run_proof.sh` on the tree just before the tag pipe and MSHR units were split, on
-a machine loaded to 15 to 18 by other builds. Each further step of `bank` about doubles its time:
-depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
-needs, would take about four hours. `bank_bound_prove.bound` took 38 s to its counterexample,
-`bank_bound` 394 s and the searches 93 to 339 s each. The whole `make formal` was not run and
-would take well over an hour at JOBS=2, most of it the depth-28 `bank` run.
-
-In simulation, `dv/tb/svl2_tb_checkers.sv` binds `svl2_tb_bank_checker` to every `svl2_bank` in
-the top-level testbench, so the properties above run in every Verilator test at the small and
-full builds. It follows each core's state of each line from the bank's own messages (grants,
-snoops and their answers, WriteBack and Evict) and mirrors the tag RAM from its write port. It
-checks the single writer at each grant, inclusion at each grant, presence change and victim
-release, one transaction per line and the ceiling every cycle, that every read, RETRY, CREDIT,
-write outcome and COMP answers exactly one open request, and that no read or RETRY stays open
-for more than 20,000 cycles, the request timeout of the L1 models (`+checker_wait_bound`
-raises it for a test that holds memory on purpose). The plusarg `+checker_trace` prints the
-events it sees.
 
 ## Known issues
 
