@@ -99,20 +99,13 @@ is described in doc/verification.rst.
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.0 cycles, 65,538 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.042 per cycle | `make test`, cmo_rate_full |
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_full |
-<<<<<<< ours
-| the same with 24 misses in flight per core | within 5% of share | 0.021% | `make test`, fairness_weighted_deep_full |
-| memory lines per partition, equal weights | within 3% of share | 0.005% | `make test`, fairness_equal_full |
-| streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.392 | `make test`, stream_retry_full |
-| miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 70 / 70 cycles | `make test`, stream_dirty_full |
-| the same in the stream with retries, from the granted request / from its first send | | 73 / 86 cycles, 349 / 657 cycles | `make test`, stream_retry_full |
-| WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 49 cycles | `make test`, spinlock_small and spinlock_full |
-=======
 | the same with 24 misses in flight per core | within 5% of share | 0.016% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.000% (9,376 lines each) | `make test`, fairness_equal_full |
 | streaming dirty misses, four cores | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
 | streaming misses with retries | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
->>>>>>> theirs
+| miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 70 / 70 cycles | `make test`, stream_dirty_full |
+| the same in the stream with retries, from the granted request / from its first send | | 73 / 86 cycles, 349 / 657 cycles | `make test`, stream_retry_full |
+| WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 49 cycles | `make test`, spinlock_small and spinlock_full |
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints (-915.5 ps with the MSHR line RAMs) | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 237,862 cells, 34 macros | `make synth SYN_BUILD=pnr` |
