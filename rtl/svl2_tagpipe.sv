@@ -489,6 +489,19 @@ module svl2_tagpipe #(
       (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
   assign s3_mshr_line = (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
 
+  // the line of s3, which the data ram pins take at the edge into s4
+  svl2_line_t s3_line;
+
+  always_comb begin
+    if (s3_io_merge) begin
+      s3_line = io_merge(s3_line_q.data, s3_strb_q, mshr_line_i);
+    end else if (s3_mshr_line) begin
+      s3_line = mshr_line_i;
+    end else begin
+      s3_line = s3_line_q;
+    end
+  end
+
   assign mshr_line_rd_o = s2_valid_q;
   assign mshr_line_rd_mshr_o = s2_op_q.mshr;
 
@@ -730,13 +743,7 @@ module svl2_tagpipe #(
       s3_row_q  <= s2_row;
     end
     if (s3_valid_q) begin
-      if (s3_io_merge) begin
-        s4_line_q <= io_merge(s3_line_q.data, s3_strb_q, mshr_line_i);
-      end else if (s3_mshr_line) begin
-        s4_line_q <= mshr_line_i;
-      end else begin
-        s4_line_q <= s3_line_q;
-      end
+      s4_line_q <= s3_line;
     end
   end
 
@@ -771,7 +778,7 @@ module svl2_tagpipe #(
       .s3_data_kind_i    (s3_dec.data_kind),
       .s3_set_i          (s3_op_q.set),
       .s3_way_i          (s3_way_q),
-      .s3_line_i         (s3_line_q),
+      .s3_line_i         (s3_line),
       .s4_valid_i        (s4_valid_q),
       .s4_op_i           (s4_op_q),
       .s4_dec_i          (s4_dec_q),
