@@ -54,7 +54,7 @@ Units
    * - ``svl2_tagpipe``
      - per bank
      - Tag and directory RAM, stages S1 to S4 and the reset walk. Its parts are the S1 input
-       arbiter with the busy sets (``svl2_tagpipe_arb``), the S3 admission checks
+       arbiter (``svl2_tagpipe_arb``), the S3 admission checks
        (``svl2_tagpipe_admit``), the decision logic (``svl2_tagpipe_decide``), the S4 commands
        to the other units (``svl2_tagpipe_cmd``) and the grant-entry and response-slot counters
        (``svl2_tagpipe_slots``)
@@ -114,19 +114,20 @@ may have read the pending-snoop mask in the cycle that the response cleared it. 
 SNP credits that the L1 has given, in 4-bit counters.
 
 Each bank has its own input arbiter over the heads of the cores' queues. A head is eligible
-when its set is not among the bank's busy sets (the sets in S1 to S4) and the bank reports
+when its set is not among the bank's busy sets (the sets in S1 to S3) and the bank reports
 ``grant_ok`` and ``rsp_ok`` for the core, or only ``rsp_ok`` for a write. The arbiter takes a
 head that has waited more than 32 cycles first, oldest first, then a write before a read, and
-otherwise uses weighted round-robin with a budget of PORT_WEIGHT turns per core and round. Its
-choice is registered and offered to the bank in the next cycle, so a request spends two cycles
-in the port before S1, the first as its flit is written into its queue and the second in the
-arbitration register.
+otherwise uses weighted round-robin with a budget of PORT_WEIGHT turns per core and round. The
+busy sets and the two flags are registers of the bank, so the pick depends only on registered
+state. The pick is offered to the bank in the same cycle, and the bank's ready does not depend
+on it. The round-robin order and the budgets move only when the bank takes the pick. A request
+spends two cycles before S1, the first as its flit is written into its queue and the second in
+the choice cycle of the tag pipe.
 
 In the io build the io bridge is one more read-class requester of each bank's arbiter, after
 the cores, with the weight PORT_WEIGHT[4]. Its head is eligible when the bank reports
-``io_rsp_ok``, the bridge's own response slot, and its set is free. Like a core's write, it
-sits out the pick while its request is offered, so the bridge enters a bank at most every other
-cycle. Its requests carry the line and the byte strobes of a write.
+``io_rsp_ok``, the bridge's own response slot, and its set is free. Its requests carry the line
+and the byte strobes of a write.
 
 Responses and snoops leave each bank through per-core queues. For each core the port picks between
 the two banks' heads round-robin, a whole message at a time, and sends one or two beats against the
@@ -134,7 +135,9 @@ core's RSP or SNP credits. RSP leaves through one output register per core. The 
 ``bank`` field from the bank it took the message from. Snoop responses are buffered whole,
 ``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores.
 A dirty snoop response waits in its slot while the data unit writes a victim line into a
-write-back buffer of its bank, because the write-back buffer RAM has one write port. ACKs are
+write-back buffer of its bank, because the write-back buffer RAM has one write port. It also waits
+while the bank's MSHR unit stages the snoop data of an earlier response (section MSHR line data).
+ACKs are
 buffered, ``ack_slots`` per core, and routed by the bank bit of the grant ID. A bank accepts a
 snoop response and an ACK in every cycle.
 
@@ -146,6 +149,13 @@ Each bank's pipe starts at most one operation per cycle and never stalls past S1
 Input arbiter
 ~~~~~~~~~~~~~
 
+The arbiter chooses the operation for S1 one cycle ahead of S1, in the choice cycle, which is
+also the cycle in which the port picks its request. The port's pick and the internal
+candidates are merged in that cycle and the result is loaded into the S1 register and the tag
+RAM read address, so the row is read at the end of S1 and is in S2 as if the choice were made
+in S1. A port request therefore takes no extra cycle. An internal pass offered by a registered
+candidate takes one cycle more from its offer to S2 than a choice made in S1 would take.
+
 The candidates, in priority order, are:
 
 1. an MSHR pass from ``svl2_mshr`` (fill, snoop completion, grant, victim read or replay),
@@ -153,26 +163,36 @@ The candidates, in priority order, are:
 3. a scrub from ``svl2_data``,
 4. the port's request.
 
-A candidate whose set is held by an operation in S1 to S4 is skipped, because the tag RAM has no
-bypass. A retry credit pass, which holds no set, competes between the MSHR pass and the
-maintenance step.
+A candidate whose set is held by an operation in S1, S2 or S3 in the choice cycle is skipped,
+because the tag RAM has no bypass. The operation in S4 writes its row at the end of the choice
+cycle, one cycle before the chosen operation reads it, so S4 does not block. A scrub is the
+exception and also waits while its set is in S4. Its line data was read from the data RAM
+before the choice, and a data write in S4 cancels the scrub in that cycle. Every set held in S1
+to S4 is therefore distinct (``one_op_per_set_a``). A retry credit pass, which holds no set,
+competes between the MSHR pass and the maintenance step.
 
-The port is never starved by internal passes. A counter in the pipe counts the internal passes
-that enter S1 since the port last entered, and once it reaches ``PortLossLimit`` (4 in
-``svl2_pkg``) the port goes first whenever it offers an operation. The port's offer must not
-depend on which internal pass enters, so while the port is due the pipe leaves entry 0 of its
-busy-set output empty, and the internal pass enters only if the port has nothing to offer. An
-offered port operation therefore loses S1 at most ``PortLossLimit`` times in a row
-(``port_loss_bound_a``). When an operation that may grant enters S1 it reserves a grant entry and a response slot
-of its core. The pipe keeps a counter of each per core. A grant-entry counter starts at
+The port is never starved by internal passes. A counter in the pipe counts the internal passes that
+enter S1 since the port last entered, and once it reaches ``PortLossLimit`` (4 in ``svl2_pkg``) the
+port goes first whenever it offers an operation. The port checks its own set and slots, so the
+pipe's ready to the port depends only on the internal candidates and the counter. An offered port
+operation loses S1 at most ``PortLossLimit`` times in a row (``port_loss_bound_a``). When an
+operation that may grant is chosen for S1 it reserves a grant entry and a response slot of its core
+in the choice cycle. The pipe keeps a counter of each per core. A grant-entry counter starts at
 ``grant_entries`` and regains an entry on each ACK, and a response-slot counter starts at
-``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation
-that the operation did not use. ``grant_ok`` and ``rsp_ok`` are the counters' non-zero flags.
-Reservations are never held across a miss. A fill whose requester has no free entry or slot
-goes through with no reservation, installs the line and leaves the grant to a later grant pass.
-An operation of the io bridge reserves a response slot from a separate counter of ``rsp_slots``
-and no grant entry, because the bridge holds no presence bit and sends no ACK. Maintenance
-steps reserve nothing.
+``rsp_slots`` and regains a slot each time the port takes a response. S4 returns a reservation that
+the operation did not use. ``grant_ok`` and ``rsp_ok`` are the counters' non-zero flags.
+Reservations are never held across a miss. A fill whose requester has no free entry or slot goes
+through with no reservation, installs the line and leaves the grant to a later grant pass. An
+operation of the io bridge reserves a response slot from a separate counter of ``rsp_slots`` and no
+grant entry, because the bridge holds no presence bit and sends no ACK. Maintenance steps reserve
+nothing.
+
+A partial io write from the port, and every io write replayed from the wait pool, is kept out of
+S1 while the old line of an earlier one may still be on its way to the MSHR unit. The hold lasts
+for six cycles after such an operation enters S1 (it reaches S4 three cycles later, and the data
+unit returns the old line two cycles after that) and while the MSHR unit's old-line staging is
+occupied. At most one old line is therefore in flight per bank, and the staging never overflows.
+A whole-line io write from the port reads no old line and is never held.
 
 Stages
 ~~~~~~
@@ -195,11 +215,16 @@ Stages
      - Row write, data command, MSHR command, snoop command, grant-table write, response, write
        outcome to the port and counter updates
 
-Every operation reads the whole row in S1 and writes it whole in S4, so the RAM needs no write
-mask. Two bypasses exist inside the pipe. S3 counts every pooled resource that S4 takes or frees
-in the same cycle (MSHRs, wait entries, tokens and credit reservations), so two operations never
-both take the last one. A waiter that S4 enqueues on a lock that has released since its S3 check
-is replayed at once.
+Every operation reads the whole row in S1 and writes it whole in S4, so the RAM needs no write mask.
+Every macro pin of the tag RAM is driven by a flop with no logic after it. The read address and
+enables are loaded from the choice, and the write address, enables and row are built in S3 and
+loaded at the end of S3, so the row is written at the end of S4. The wrapper keeps one copy of the
+address and enable flops per macro column, and each copy drives only the macros of its column.
+
+Two bypasses exist inside the pipe. S3 counts every pooled resource that S4 takes or frees in the
+same cycle (MSHRs, wait entries, tokens and credit reservations), so two operations never both take
+the last one. A waiter that S4 enqueues on a lock that has released since its S3 check is replayed
+at once.
 
 For timing, S3 does one compare per admission test. The admission inputs (each partition's
 below-minimum and below-ceiling flags, the sum of unused minimums of the other partitions and
@@ -368,24 +393,21 @@ grant is COMP with no data.
 An io write waits in the wait pool as a read-class request does, with the same lock, pin and
 admission rules, and a waiter that needs a transaction takes its holder over in the same way.
 The pool keeps the request without its line. The bridge holds the line and strobes in the write's
-slot until COMP, so when the MSHR unit replays the waiter, the pipe marks the pass
-``io_fetch`` and S2 reads the line and strobes of slot ``txn`` from the bridge into S3. The
-read is a register-to-register path from the S2 op through the bridge's slot multiplexer.
+slot until COMP. In every cycle the pipe sends the ``txn`` of the offered MSHR pass to the bridge,
+which registers that slot's line and strobes. When the pass enters S1, the registered copy is
+therefore in front of S2 in the next cycle. A replayed io write is marked ``io_fetch``, and S2
+takes its strobes for the whole-line test and its line and strobes into S3. The completion pass
+of an io write (``OP_FILL`` or ``OP_SNPDONE``) takes them into S3 in the same way, and S3 merges
+them over the MSHR line (section MSHR line data). The slot multiplexer and the S2 logic thus sit
+in separate cycles.
 
 MSHRs
 -----
 
 Each bank has ``mshrs`` MSHRs. An entry holds the request, its way, the victim record (line,
-presence, dirty, exclusive, partition), the index of its write-back buffer and a line buffer that
-receives the fill beats and the dirty data of request snoops. Free entries are allocated lowest
-first.
-
-An MSHR of an io write holds the bridge's bytes and strobes in its line buffer. Fill beats,
-dirty snoop data and, for a partial hit, the old line read from the RAM two cycles after S4 are
-merged under the strobes, so the written bytes always win and a word keeps the older poison
-unless all its bytes were written. The old line from the RAM is ignored once dirty snoop data
-has arrived, because the snoop data is newer. An io write that installs without a fill moves to
-its completion only after its dirty victim has been read, since the completion overwrites the
+presence, dirty, exclusive, partition), the index of its write-back buffer and a row of the MSHR
+line RAM. Free entries are allocated lowest first. An io write that installs without a fill moves
+to its completion only after its dirty victim has been read, since the completion overwrites the
 way.
 
 An MSHR locks its request line for its whole life, and its victim line from allocation until
@@ -411,7 +433,7 @@ counts it. An MSHR is neither freed nor taken over while its victim lock is held
      - Queue the read in age order to ``svl2_mem`` once the victim's L2 data is safe. The read
        also waits while its line is in the pending-write table.
    * - Fill
-     - Collect both beats in the line buffer, then issue ``OP_FILL``.
+     - Write both beats into the line RAM, then issue ``OP_FILL``.
    * - Snoop completion
      - When the snoop unit reports the request snoops done, issue ``OP_SNPDONE``.
    * - Grant pending
@@ -427,6 +449,56 @@ counts it. An MSHR is neither freed nor taken over while its victim lock is held
 
 The MSHR unit issues a pass with a reservation only for a core whose ``grant_ok`` and ``rsp_ok``
 are set, so one core's completion can pass another's that is blocked.
+
+MSHR line data
+~~~~~~~~~~~~~~
+
+The line data of the MSHRs sits in ``svl2_mshr_line``, in two 1R1W RAMs per bank, one per beat,
+each ``mshrs`` rows of 260 bits (256 data bits and the poison bits of four words). Rows are
+written whole, so no RAM needs a write mask. Three sources write a row:
+
+* a fill beat from AXI R, which cannot wait and takes its beat's RAM in the cycle it arrives,
+* the dirty data of a request snoop (both beats),
+* the old line of a partial io write that hits, read from the data RAM in S4 and returned by the
+  data unit two cycles later (both beats).
+
+Snoop data and the old line each have a staging register of one line with a pending bit per beat.
+A staged beat is written in the first cycle in which no fill beat takes that beat's RAM, the old
+line ahead of snoop data. Because the two beats of a burst arrive in consecutive cycles, each RAM
+is free at least every other cycle. The port holds the bank's dirty snoop responses in the cycle
+after a dirty response arrives and while snoop data is staged, so one staged line is enough. The
+tag pipe keeps a second old line from arriving while one is staged (section Input arbiter).
+
+A flag per entry and beat records that the entry's snoop data has arrived. Snoop data is newer
+than the old line, which was read when the entry was allocated, so a staged old line of a flagged
+beat is dropped, and an old line that arrives after the snoop data is not staged. A new
+transaction in the entry clears its flags. An entry leaves its waiting phase only when no beat
+of it is staged, so its completion pass never reads a row that is still to be written.
+
+The tag pipe reads the row of the MSHR in S2, with the RAM address taken from the S2 register,
+and the line arrives in S3. S3 passes it to S4 for the data RAM write and the grant data of
+``OP_FILL`` and ``OP_SNPDONE``. The read does not depend on the cycle in which the input arbiter
+chose the pass. For an io write, the bridge's bytes and strobes arrive in S3 as well (section
+Decision), and S3 merges them over the line under the strobes. A written byte always wins, a word
+whose eight bytes were all written is unpoisoned, and any other word keeps the poison of the MSHR
+line, so a byte merge into a poisoned word leaves it poisoned.
+
+.. list-table:: MSHR line checks (assertions in ``svl2_mshr_line`` and ``svl2_mshr``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``base_no_overflow_a``, ``snp_no_overflow_a``
+     - A line arrives only when its staging is empty or is emptied in that cycle.
+   * - ``base_beat_kept_a``, ``snp_beat_kept_a``
+     - A staged beat stays, unchanged, until it is written or, for the old line, dropped for
+       newer snoop data.
+   * - ``no_start_while_staged_a``
+     - No transaction starts in an entry that has a staged beat.
+   * - ``line_newest_a``
+     - The line read for a pass equals, beat by beat, the newest copy that arrived for the
+       entry, computed from the arrival order alone.
 
 Wait pool
 ~~~~~~~~~
@@ -700,7 +772,10 @@ request per line is in the banks, and the rules for an L1 hold for the bridge.
      - Read data has arrived and waits to be returned on R
 
 A write waiting in a bank's wait pool stays Sent, and the bank reads its line and strobes from
-the slot when it replays it.
+the slot when it replays it. A write in an MSHR also stays Sent, and its completion pass reads the
+line and strobes again to merge them over the MSHR line, so the bank's COMP, which frees the
+slot, is never sent before that pass. The bridge registers the slot it is asked for, one per
+bank, and returns it in the next cycle.
 
 Reads enter a four-entry AR queue. A splitter walks the head burst one line segment per cycle
 (the run of beats of the burst that falls in one line) and allocates a slot per segment. A WRAP
@@ -752,8 +827,8 @@ Hit latency budget
      - Port
      - Flit register, request at the head of its read queue
    * - 2
-     - Port
-     - Arbitration register, request offered to the bank
+     - Port and bank
+     - Choice cycle: the port's pick and the tag pipe's choice, loaded into S1
    * - 3
      - S1
      - Tag RAM read
@@ -789,12 +864,17 @@ The RAM wrappers keep an array of 4,096 bits or fewer in flops, because the synt
 larger flop memories, and build a larger one from ASAP7 macros when ``SVL2_ASAP7`` is defined. Each
 wrapper chooses the macro kind with the smallest footprint, counting a 2 µm halo and a fixed
 allowance per tile, and tiles the array by depth and width. The tag and directory RAM and the
-write-back buffer lines are 1R1W on the fakeregfile macros, which have one read and one write port.
-Their write mask is not used, since rows are written whole. The data RAM is single-port on the
-fakeram7 macros, which have no write mask, and a line is written whole in one data slot. The
-single-port wrapper has an option for input flops, which the data unit uses: the inputs are
-registered a cycle ahead of the RAM, with the enable decoded per macro before its flop and the
-other pins copied per column, so that no logic sits between a flop and a macro pin.
+write-back buffer lines and the MSHR line data are 1R1W on the fakeregfile macros, which have one
+read and one write port. Their write mask is not used, since rows are written whole. The data RAM is single-port on the
+fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
+
+Both wrappers have an option for input flops (``PinFlops`` in the 1R1W wrapper, ``InputFlops`` in
+the single-port one), which the tag pipe and the data unit use. The inputs are then registered a cycle ahead of the RAM, so an access takes effect one cycle
+after it is presented. The 1R1W wrapper keeps one copy of the address and enable flops per macro
+column, marked to be kept, so that synthesis does not merge the copies into one net that drives
+every macro. The single-port wrapper decodes the enable per macro before its flop and copies the
+other pins per column, so that no logic sits between a flop and a macro pin. A reset clears the
+registered enables, so an access presented in the cycle before a reset is dropped.
 
 .. list-table:: RAM arrays per bank
    :header-rows: 1
@@ -835,10 +915,20 @@ other pins copied per column, so that no logic sits between a flop and a macro p
      - 2 by 520
      - flops
      -
+   * - MSHR line data, one RAM per beat
+     - Full
+     - 16 by 260, twice
+     - ``fakeregfile_32x46``
+     - 1 deep by 6 wide, twice, 12
+   * - MSHR line data, one RAM per beat
+     - Pnr
+     - 4 by 260, twice
+     - flops
+     -
 
-The small and formal builds are simulated and proved with the wrappers' flop model. MSHR line
-buffers, the wait pool, grant tables, response slots and queues are register arrays outside the
-RAM wrappers.
+The small and formal builds are simulated and proved with the wrappers' flop model. The staging
+of the MSHR line data, the wait pool, grant tables, response slots and queues are register arrays
+outside the RAM wrappers.
 
 Reset
 -----

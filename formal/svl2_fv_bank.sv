@@ -69,8 +69,8 @@ module svl2_fv_bank (
   logic port_op_valid;
   svl2_port_op_t port_op;
   logic port_op_ready;
-  logic [3:0] busy_set_valid;
-  logic [3:0][15:0] busy_set;
+  logic [2:0] busy_set_valid;
+  logic [2:0][15:0] busy_set;
   logic [Cores-1:0] grant_ok;
   logic [Cores-1:0] rsp_ok;
   logic wr_outcome_valid;
@@ -172,7 +172,7 @@ module svl2_fv_bank (
       .wbuf_req_part_o   (wbuf_req_part),
       .wbuf_gnt_valid_i  (wbuf_gnt_i),
       .wbuf_gnt_idx_i    (1'b0),
-      .wbuf_l2_next_o    (),
+      .snprsp_hold_o     (),
       .wbuf_l2_valid_o   (wbuf_l2_valid),
       .wbuf_l2_idx_o     (wbuf_l2_idx),
       .wbuf_l2_data_o    (wbuf_l2_data),
@@ -283,7 +283,7 @@ module svl2_fv_bank (
   logic offer_set_busy;
   always_comb begin
     offer_set_busy = 1'b0;
-    for (int unsigned s = 0; s < 4; s++) begin
+    for (int unsigned s = 0; s < 3; s++) begin
       if (busy_set_valid[s] && busy_set[s][0] == offer_set) offer_set_busy = 1'b1;
     end
   end

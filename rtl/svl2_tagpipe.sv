@@ -19,11 +19,7 @@ module svl2_tagpipe #(
     input  svl2_pkg::svl2_port_op_t                       port_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                          port_op_ready_o,
-    // index 0 is the mshr or scrub op entering s1 this cycle (combinational, never
-    // the port op, so it does not depend on port_op_valid_i); 1 to 3 are s2 to s4
-    output logic                    [          3:0]       busy_set_valid_o,
-    output logic                    [          3:0][15:0] busy_set_o,
-    // the sets of s2 to s4 alone, registered, for the mshr unit's offer
+    // the sets of s1 to s3, registered, for the port's pick and the mshr unit's offer
     output logic                    [          2:0]       stage_set_valid_o,
     output logic                    [          2:0][15:0] stage_set_o,
     output logic                    [Cfg.cores-1:0]       grant_ok_o,
@@ -116,12 +112,19 @@ module svl2_tagpipe #(
     output logic                     cmo_rsp_valid_o,
     output svl2_pkg::svl2_cmo_rsp_t  cmo_rsp_o,
 
-    // io: response slot, and the data of a waiting io write read back from the bridge in s2
+    // mshr line data, read in s2 and returned in s3
+    output logic                                mshr_line_rd_o,
+    output logic                 [MshrBits-1:0] mshr_line_rd_mshr_o,
+    input  svl2_pkg::svl2_line_t                mshr_line_i,
+
+    // io: response slot, the bytes of an io write read back from the bridge for the offered
+    // mshr pass and registered there into s2, and the mshr's staging of old lines
     output logic                                           io_rsp_ok_o,
     input  logic                                           io_rsp_pop_i,
     output svl2_pkg::txn_id_t                              io_fetch_txn_o,
     input  svl2_pkg::svl2_line_t                           io_fetch_line_i,
-    input  logic                 [svl2_pkg::LineBytes-1:0] io_fetch_strb_i
+    input  logic                 [svl2_pkg::LineBytes-1:0] io_fetch_strb_i,
+    input  logic                                           io_base_busy_i
 );
 
 
@@ -132,8 +135,8 @@ module svl2_tagpipe #(
   localparam int unsigned PlruBits = Cfg.ways - 1;
   localparam int unsigned CoreBits = 2;
   localparam int unsigned PartBits = idx_bits(Cfg.partitions);
-  // s2 to s4, the stages that hold a set
-  localparam int unsigned Stages = 3;
+  // s1 to s4, the stages that hold a set
+  localparam int unsigned Stages = 4;
 
   typedef struct packed {
     logic [TagBits-1:0]   tag;
@@ -230,12 +233,15 @@ module svl2_tagpipe #(
   logic                                    init_done_q;
   logic       [  SetBits-1:0]              walk_set_q;
 
+  logic                                    s1_valid_q;
+  pipe_op_t                                s1_op_q;
+  svl2_line_t                              s1_line_q;
+  logic       [LineBytes-1:0]              s1_strb_q;
   logic                                    s2_valid_q;
   pipe_op_t                                s2_op_q;
   svl2_line_t                              s2_line_q;
   logic       [LineBytes-1:0]              s2_strb_q;
   logic       [LineBytes-1:0]              s3_strb_q;
-  logic       [LineBytes-1:0]              s4_strb_q;
   logic                                    s3_valid_q;
   pipe_op_t                                s3_op_q;
   svl2_line_t                              s3_line_q;
@@ -249,29 +255,65 @@ module svl2_tagpipe #(
   logic                                    s4_valid_q;
   pipe_op_t                                s4_op_q;
   svl2_line_t                              s4_line_q;
-  tag_row_t                                s4_row_q;
   logic       [  WayBits-1:0]              s4_way_q;
   way_entry_t                              s4_entry_q;
   decision_t                               s4_dec_q;
 
-  // input arbiter, s1
+  // input arbiter, one cycle ahead of s1
   logic       [Cfg.cores-1:0]              grant_ok;
   logic       [Cfg.cores-1:0]              rsp_ok;
   logic                                    io_rsp_ok;
   logic       [   Stages-1:0]              stage_hold;
   logic       [   Stages-1:0][SetBits-1:0] stage_set;
-  logic                                    s1_valid;
-  pipe_op_t                                s1_op;
-  svl2_line_t                              s1_line;
-  logic       [LineBytes-1:0]              s1_strb;
+  logic                                    choice_valid;
+  pipe_op_t                                choice_op;
+  svl2_line_t                              choice_line;
+  logic       [LineBytes-1:0]              choice_strb;
 
   // a credit pass holds no set
   assign stage_hold = {
     s4_valid_q && s4_op_q.kind != OP_CREDIT,
     s3_valid_q && s3_op_q.kind != OP_CREDIT,
-    s2_valid_q && s2_op_q.kind != OP_CREDIT
+    s2_valid_q && s2_op_q.kind != OP_CREDIT,
+    s1_valid_q && s1_op_q.kind != OP_CREDIT
   };
-  assign stage_set = {s4_op_q.set, s3_op_q.set, s2_op_q.set};
+  assign stage_set = {s4_op_q.set, s3_op_q.set, s2_op_q.set, s1_op_q.set};
+
+  // Partial io writes are kept out of s1 while the old line of an earlier one is on its way to
+  // the mshr unit, whose staging holds one old line and cannot refuse it. A replayed io write
+  // counts as partial because its strobes are read only in s2. The window starts at the choice,
+  // a cycle ahead of s1, and covers s1 to d2.
+  localparam int unsigned BaseWindow = 7;
+
+  logic                  io_base_hold;
+  logic [BaseWindow-1:0] io_base_window_q;
+  logic                  port_io_partial;
+  logic                  mshr_io_replay;
+  logic                  port_op_offer;
+  logic                  mshr_op_offer;
+  logic                  arb_port_ready;
+
+  assign io_base_hold = (io_base_window_q != '0) || io_base_busy_i;
+  assign port_io_partial = (Cfg.io_enable != 0) &&
+      (port_op_i.req.src == requester_t'(RequesterIo)) && (port_op_i.req.op == REQ_IO_WRITE) &&
+      (port_op_i.strb != '1);
+  assign mshr_io_replay = (Cfg.io_enable != 0) && (mshr_op_i.kind == OP_REQ) &&
+      (mshr_op_i.req.src == requester_t'(RequesterIo)) && (mshr_op_i.req.op == REQ_IO_WRITE);
+  assign port_op_offer = port_op_valid_i && !(io_base_hold && port_io_partial);
+  assign mshr_op_offer = mshr_op_valid_i && !(io_base_hold && mshr_io_replay);
+
+  // the port takes its op when ready is high, so a held partial io write also lowers ready
+  assign port_op_ready_o = arb_port_ready && !(io_base_hold && port_io_partial);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_base_window_q <= '0;
+    end else begin
+      io_base_window_q <= {
+        io_base_window_q[BaseWindow-2:0], choice_valid && choice_op.kind == OP_IO_WRITE && !choice_op.io_full
+      };
+    end
+  end
 
   svl2_tagpipe_arb #(
       .Cfg      (Cfg),
@@ -281,10 +323,10 @@ module svl2_tagpipe #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_done_i     (init_done_q),
-      .port_op_valid_i (port_op_valid_i),
+      .port_op_valid_i (port_op_offer),
       .port_op_i       (port_op_i),
-      .port_op_ready_o (port_op_ready_o),
-      .mshr_op_valid_i (mshr_op_valid_i),
+      .port_op_ready_o (arb_port_ready),
+      .mshr_op_valid_i (mshr_op_offer),
       .mshr_op_i       (mshr_op_i),
       .mshr_op_ready_o (mshr_op_ready_o),
       .cmo_step_valid_i(cmo_step_valid_i),
@@ -305,19 +347,16 @@ module svl2_tagpipe #(
       .io_rsp_ok_i     (io_rsp_ok),
       .stage_hold_i    (stage_hold),
       .stage_set_i     (stage_set),
-      .busy_set_valid_o(busy_set_valid_o),
-      .busy_set_o      (busy_set_o),
-      .s1_valid_o      (s1_valid),
-      .s1_op_o         (s1_op),
-      .s1_line_o       (s1_line),
-      .s1_strb_o       (s1_strb)
+      .choice_valid_o  (choice_valid),
+      .choice_op_o     (choice_op),
+      .choice_line_o   (choice_line),
+      .choice_strb_o   (choice_strb)
   );
 
-  // kept apart from busy_set_o, whose entry 0 depends on the offered mshr op
   always_comb begin
-    stage_set_valid_o = stage_hold;
+    stage_set_valid_o = stage_hold[Stages-2:0];
     stage_set_o = '0;
-    for (int unsigned s = 0; s < Stages; s++) begin
+    for (int unsigned s = 0; s < Stages - 1; s++) begin
       stage_set_o[s] = 16'(stage_set[s]);
     end
   end
@@ -338,24 +377,25 @@ module svl2_tagpipe #(
   assign init_done_o = init_done_q;
 
   // tag and directory ram
+  //
+  // every macro pin comes from a flop in the wrapper, so the read address is the choice and the
+  // row of s4 is built in s3. The row is written at the end of s4 as before, and the op chosen
+  // in that cycle reads it a cycle later.
   logic     [$bits(tag_row_t)-1:0] ram_rd_data;
   logic                            ram_wr_en;
   logic     [         SetBits-1:0] ram_wr_addr;
   tag_row_t                        ram_wr_row;
-  tag_row_t                        s4_new_row;
-
-  assign ram_wr_en   = !init_done_q || (s4_valid_q && (s4_dec_q.upd_en || s4_dec_q.touch));
-  assign ram_wr_addr = init_done_q ? s4_op_q.set : walk_set_q;
-  assign ram_wr_row  = init_done_q ? s4_new_row : '0;
+  tag_row_t                        s3_new_row;
 
   svl2_sram_1r1w #(
-      .Depth(Cfg.sets),
-      .Width($bits(tag_row_t))
+      .Depth   (Cfg.sets),
+      .Width   ($bits(tag_row_t)),
+      .PinFlops(1'b1)
   ) u_tag_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (s1_valid),
-      .rd_addr_i(s1_op.set),
+      .rd_en_i  (choice_valid),
+      .rd_addr_i(choice_op.set),
       .rd_data_o(ram_rd_data),
       .wr_en_i  (ram_wr_en),
       .wr_addr_i(ram_wr_addr),
@@ -372,7 +412,7 @@ module svl2_tagpipe #(
   logic     [ WayBits-1:0] s2_victim;
   logic                    s2_victim_ok;
   logic     [ WayBits-1:0] s2_way;
-  logic     [PlruBits-1:0] s4_touch_plru;
+  logic     [PlruBits-1:0] s3_touch_plru;
 
   assign s2_row = tag_row_t'(ram_rd_data);
   assign s2_allowed = part_ways_i[s2_op_q.req.part[PartBits-1:0]];
@@ -401,9 +441,9 @@ module svl2_tagpipe #(
       .pinned_i      (pin_ways_i),
       .victim_o      (s2_victim),
       .victim_ok_o   (s2_victim_ok),
-      .touch_plru_i  (s4_row_q.plru),
-      .touch_way_i   (s4_way_q),
-      .touch_plru_o  (s4_touch_plru),
+      .touch_plru_i  (s3_row_q.plru),
+      .touch_way_i   (s3_way_q),
+      .touch_plru_o  (s3_touch_plru),
       .occ_inc_i     (s4_valid_q && s4_dec_q.occ_inc),
       .occ_inc_part_i(s4_op_q.req.part),
       .occ_dec_i     (s4_valid_q && s4_dec_q.occ_dec),
@@ -434,7 +474,50 @@ module svl2_tagpipe #(
     end
   end
 
-  assign io_fetch_txn_o = s2_op_q.req.txn;
+  // the bridge registers the slot named by the op in s1, so its line is ready in s2; only mshr
+  // passes read it
+  assign io_fetch_txn_o = s1_op_q.req.txn;
+
+  // the completion pass of an io write merges the bridge's bytes over the mshr line in s3
+  logic s2_io_merge;
+  logic s3_io_merge;
+  logic s3_mshr_line;
+
+  assign s2_io_merge = s2_op_q.is_io && (s2_op_q.req.op == REQ_IO_WRITE) &&
+      (s2_op_q.kind == OP_FILL || s2_op_q.kind == OP_SNPDONE);
+  assign s3_io_merge = s3_op_q.is_io && (s3_op_q.req.op == REQ_IO_WRITE) &&
+      (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
+  assign s3_mshr_line = (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
+
+  // the line of s3, which the data ram pins take at the edge into s4
+  svl2_line_t s3_line;
+
+  always_comb begin
+    if (s3_io_merge) begin
+      s3_line = io_merge(s3_line_q.data, s3_strb_q, mshr_line_i);
+    end else if (s3_mshr_line) begin
+      s3_line = mshr_line_i;
+    end else begin
+      s3_line = s3_line_q;
+    end
+  end
+
+  assign mshr_line_rd_o = s2_valid_q;
+  assign mshr_line_rd_mshr_o = s2_op_q.mshr;
+
+  // Written bytes come from the bridge and the rest from the mshr line. A word keeps the
+  // mshr line's poison unless every byte of it was written.
+  function automatic svl2_line_t io_merge(line_data_t written, logic [LineBytes-1:0] strb,
+                                          svl2_line_t held);
+    svl2_line_t merged;
+    for (int unsigned k = 0; k < LineBytes; k++) begin
+      merged.data[8*k+:8] = strb[k] ? written[8*k+:8] : held.data[8*k+:8];
+    end
+    for (int unsigned w = 0; w < WordsPerLine; w++) begin
+      merged.poison[w] = (&strb[8*w+:8]) ? 1'b0 : held.poison[w];
+    end
+    return merged;
+  endfunction
 
   // the way that s3 decides on: the op's own way, else the hit way, else the victim
   always_comb begin
@@ -583,12 +666,29 @@ module svl2_tagpipe #(
   assign scrub_check_o = s3_valid_q && (s3_op_q.kind == OP_SCRUB);
   assign s3_dec.data_kind = (scrub_check_o && scrub_cancel_i) ? DATA_NONE : s3_data_kind;
 
+  // s3: row for s4 to write
+  always_comb begin
+    s3_new_row = s3_row_q;
+    if (s3_dec.upd_en) begin
+      s3_new_row.ways[s3_way_q] = s3_new_entry;
+    end
+    if (s3_dec.touch) begin
+      s3_new_row.plru = s3_touch_plru;
+    end
+  end
+
+  assign ram_wr_en   = !init_done_q || (s3_valid_q && (s3_dec.upd_en || s3_dec.touch));
+  assign ram_wr_addr = init_done_q ? s3_op_q.set : walk_set_q;
+  assign ram_wr_row  = init_done_q ? s3_new_row : '0;
+
   // pipe registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
+      s1_op_q <= '0;
       s2_op_q <= '0;
       s3_op_q <= '0;
       s4_op_q <= '0;
@@ -602,11 +702,15 @@ module svl2_tagpipe #(
       s4_entry_q <= '0;
       s4_dec_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid;
+      s1_valid_q <= choice_valid;
+      s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
-      if (s1_valid) begin
-        s2_op_q <= s1_op;
+      if (choice_valid) begin
+        s1_op_q <= choice_op;
+      end
+      if (s1_valid_q) begin
+        s2_op_q <= s1_op_q;
       end
       if (s2_valid_q) begin
         s3_op_q <= s2_op_next;
@@ -628,40 +732,31 @@ module svl2_tagpipe #(
 
   // rows and line data are payload
   always_ff @(posedge clk_i) begin
-    if (s1_valid) begin
-      s2_line_q <= s1_line;
+    if (choice_valid) begin
+      s1_line_q <= choice_line;
+    end
+    if (s1_valid_q) begin
+      s2_line_q <= s1_line_q;
     end
     if (s2_valid_q) begin
-      s3_line_q <= s2_op_q.io_fetch ? io_fetch_line_i : s2_line_q;
+      s3_line_q <= (s2_op_q.io_fetch || s2_io_merge) ? io_fetch_line_i : s2_line_q;
       s3_row_q  <= s2_row;
     end
     if (s3_valid_q) begin
-      s4_line_q <= s3_line_q;
-      s4_row_q  <= s3_row_q;
+      s4_line_q <= s3_line;
     end
   end
 
   // io write strobes
   always_ff @(posedge clk_i) begin
-    if (s1_valid) begin
-      s2_strb_q <= s1_strb;
+    if (choice_valid) begin
+      s1_strb_q <= choice_strb;
+    end
+    if (s1_valid_q) begin
+      s2_strb_q <= s1_strb_q;
     end
     if (s2_valid_q) begin
-      s3_strb_q <= s2_op_q.io_fetch ? io_fetch_strb_i : s2_strb_q;
-    end
-    if (s3_valid_q) begin
-      s4_strb_q <= s3_strb_q;
-    end
-  end
-
-  // s4: row write
-  always_comb begin
-    s4_new_row = s4_row_q;
-    if (s4_dec_q.upd_en) begin
-      s4_new_row.ways[s4_way_q] = s4_dec_q.upd_entry;
-    end
-    if (s4_dec_q.touch) begin
-      s4_new_row.plru = s4_touch_plru;
+      s3_strb_q <= (s2_op_q.io_fetch || s2_io_merge) ? io_fetch_strb_i : s2_strb_q;
     end
   end
 
@@ -683,7 +778,7 @@ module svl2_tagpipe #(
       .s3_data_kind_i    (s3_dec.data_kind),
       .s3_set_i          (s3_op_q.set),
       .s3_way_i          (s3_way_q),
-      .s3_line_i         (s3_line_q),
+      .s3_line_i         (s3_line),
       .s4_valid_i        (s4_valid_q),
       .s4_op_i           (s4_op_q),
       .s4_dec_i          (s4_dec_q),
@@ -691,7 +786,6 @@ module svl2_tagpipe #(
       .s4_way_i          (s4_way_q),
       .s4_victim_line_i  (s4_victim_line),
       .s4_line_i         (s4_line_q),
-      .s4_strb_i         (s4_strb_q),
       .alloc_idx_i       (alloc_idx_i),
       .mshr_cmd_valid_o  (mshr_cmd_valid_o),
       .mshr_cmd_o        (mshr_cmd_o),
@@ -728,8 +822,8 @@ module svl2_tagpipe #(
   ) u_slots (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .s1_valid_i  (s1_valid),
-      .s1_op_i     (s1_op),
+      .s1_valid_i  (choice_valid),
+      .s1_op_i     (choice_op),
       .s4_valid_i  (s4_valid_q),
       .s4_op_i     (s4_op_q),
       .s4_grant_i  (s4_dec_q.grant),
@@ -747,17 +841,14 @@ module svl2_tagpipe #(
   assign io_rsp_ok_o = io_rsp_ok;
 
 `ifndef SYNTHESIS
-  logic s2_holds_set_a;
-  logic s3_holds_set_a;
-  logic s4_holds_set_a;
-  assign s2_holds_set_a = s2_valid_q && s2_op_q.kind != OP_CREDIT;
-  assign s3_holds_set_a = s3_valid_q && s3_op_q.kind != OP_CREDIT;
-  assign s4_holds_set_a = s4_valid_q && s4_op_q.kind != OP_CREDIT;
-  one_op_per_set_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(s2_holds_set_a && s3_holds_set_a && s2_op_q.set == s3_op_q.set) &&
-      !(s2_holds_set_a && s4_holds_set_a && s2_op_q.set == s4_op_q.set) &&
-      !(s3_holds_set_a && s4_holds_set_a && s3_op_q.set == s4_op_q.set));
+  // the op in s4 was in s3 when the op now in s1 was chosen, so s1 to s4 hold distinct sets
+  for (genvar i = 0; i < Stages; i++) begin : gen_set_a
+    for (genvar j = i + 1; j < Stages; j++) begin : gen_pair
+      one_op_per_set_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(stage_hold[i] && stage_hold[j] && stage_set[i] == stage_set[j]));
+    end
+  end
   completion_hits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && (s3_op_q.kind == OP_SNPDONE || s3_op_q.kind == OP_GRANT) |-> s3_hit_q);

@@ -255,8 +255,8 @@ module tb_tagpipe #(
   logic port_valid;
   svl2_port_op_t port_op;
   logic port_ready;
-  logic [3:0] busy_valid;
-  logic [3:0][15:0] busy_set;
+  logic [2:0] busy_valid;
+  logic [2:0][15:0] busy_set;
   logic [Cores-1:0] grant_ok;
   logic [Cores-1:0] rsp_ok;
   logic [Cores-1:0] rsp_pop;
@@ -266,6 +266,9 @@ module tb_tagpipe #(
   logic mshr_valid;
   svl2_mshr_op_t mshr_op;
   logic mshr_ready;
+  logic mshr_line_rd;
+  logic [MshrBits-1:0] mshr_line_rd_mshr;
+  svl2_line_t mshr_line;
   logic [SetBits-1:0] pin_set;
   logic [Ways-1:0] pin_ways;
   logic [MshrBits-1:0] pin_holder;
@@ -325,8 +328,8 @@ module tb_tagpipe #(
       .port_op_valid_i   (port_valid),
       .port_op_i         (port_op),
       .port_op_ready_o   (port_ready),
-      .busy_set_valid_o  (busy_valid),
-      .busy_set_o        (busy_set),
+      .stage_set_valid_o (busy_valid),
+      .stage_set_o       (busy_set),
       .grant_ok_o        (grant_ok),
       .rsp_ok_o          (rsp_ok),
       .rsp_pop_i         (rsp_pop),
@@ -336,6 +339,9 @@ module tb_tagpipe #(
       .mshr_op_valid_i   (mshr_valid),
       .mshr_op_i         (mshr_op),
       .mshr_op_ready_o   (mshr_ready),
+      .mshr_line_rd_o    (mshr_line_rd),
+      .mshr_line_rd_mshr_o(mshr_line_rd_mshr),
+      .mshr_line_i       (mshr_line),
       .pin_set_o         (pin_set),
       .pin_ways_i        (pin_ways),
       .pin_holder_i      (pin_holder),
@@ -395,7 +401,8 @@ module tb_tagpipe #(
       .io_rsp_pop_i      (1'b0),
       .io_fetch_txn_o    (),
       .io_fetch_line_i   ('0),
-      .io_fetch_strb_i   ('0)
+      .io_fetch_strb_i   ('0),
+      .io_base_busy_i    (1'b0)
   );
 
   // address helpers
@@ -498,6 +505,7 @@ module tb_tagpipe #(
     exp_t exp;
   } top_t;
 
+  top_t stage1;
   top_t stage2;
   top_t stage3;
   top_t stage4;
@@ -620,6 +628,9 @@ module tb_tagpipe #(
   // current offers
   bit offer_mshr;
   svl2_mshr_op_t offer_mshr_op;
+  svl2_line_t offer_mshr_line;
+  // the line of each mshr as its ram holds it, written when a pass that carries it is taken
+  svl2_line_t mshr_line_store[Mshrs];
   int offer_mshr_kind;
   int offer_mshr_entry;
   bit offer_port;
@@ -1407,7 +1418,15 @@ module tb_tagpipe #(
   endfunction
 
   function automatic bit set_in_pipe(int set);
-    return holds_set(stage2, set) || holds_set(stage3, set) || holds_set(stage4, set);
+    return holds_set(stage1, set) || holds_set(stage2, set) || holds_set(stage3, set);
+  endfunction
+
+  // the port checks its own set and slots before it offers, on the state of the cycle
+  function automatic bit port_eligible();
+    top_t t;
+    if (!model_init || !offer_port) return 0;
+    t = op_from_port(offer_port_op);
+    return !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
   endfunction
 
   function automatic bit credits_for(bit is_core, int core, bit need_grant, bit need_rsp);
@@ -1415,7 +1434,7 @@ module tb_tagpipe #(
     return (!need_grant || grant_cnt[core] > 0) && (!need_rsp || rsp_cnt[core] > 0);
   endfunction
 
-  function automatic top_t op_from_mshr(svl2_mshr_op_t m);
+  function automatic top_t op_from_mshr(svl2_mshr_op_t m, svl2_line_t line);
     top_t t = top_none();
     t.valid = 1;
     t.src   = SrcMshr;
@@ -1432,7 +1451,7 @@ module tb_tagpipe #(
     t.sdirty = m.snp_dirty;
     t.way = int'(m.way);
     t.wbuf = int'(m.wbuf);
-    t.data = m.line_data;
+    t.data = (m.kind == OP_FILL || m.kind == OP_SNPDONE) ? line : '0;
     t.is_core = int'(m.req.src) < Cores;
     t.core = int'(m.req.src);
     t.rsv_grant = t.rsv && t.is_core;
@@ -1531,6 +1550,7 @@ module tb_tagpipe #(
     model_init = 0;
     script.delete();
     row_of_line.delete();
+    stage1 = top_none();
     stage2 = top_none();
     stage3 = top_none();
     stage4 = top_none();
@@ -1629,8 +1649,8 @@ module tb_tagpipe #(
           "s4 output without an op");
     end
 
-    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s2 to s4; after
-    // PortLossLimit internal passes in a row the port goes first
+    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s1 to s3 (a
+    // scrub also waits for s4); after PortLossLimit internal passes in a row the port goes first
     take_m = 0;
     take_c = 0;
     take_s = 0;
@@ -1641,7 +1661,7 @@ module tb_tagpipe #(
     ok_s = 0;
     ok_p = 0;
     if (model_init && offer_mshr) begin
-      top_t t = op_from_mshr(offer_mshr_op);
+      top_t t = op_from_mshr(offer_mshr_op, offer_mshr_line);
       ok_m = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
       if (!ok_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
     end
@@ -1651,20 +1671,22 @@ module tb_tagpipe #(
       if (!ok_c && !ok_m) covered("credit_held_for_slot");
     end
     if (model_init && offer_scrub) begin
-      ok_s = !set_in_pipe(offer_scrub_set);
+      ok_s = !set_in_pipe(offer_scrub_set) && !holds_set(stage4, offer_scrub_set);
       if (!ok_s && !ok_m && !ok_c) covered("same_set_stall_scrub");
     end
-    if (model_init && offer_port) begin
-      top_t t = op_from_port(offer_port_op);
-      ok_p = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
-    end
+    ok_p = port_eligible();
     port_first = port_due && ok_p;
     if (port_first && (ok_m || ok_c || ok_s)) covered("port_first_after_losses");
     take_m = ok_m && !port_first;
     take_c = ok_c && !ok_m && !port_first;
     take_s = ok_s && !ok_m && !ok_c && !port_first;
     take_p = ok_p && (port_first || (!ok_m && !ok_c && !ok_s));
-    if (take_m) accepted = op_from_mshr(offer_mshr_op);
+    if (take_m) begin
+      accepted = op_from_mshr(offer_mshr_op, offer_mshr_line);
+      if (accepted.kind == OP_FILL || accepted.kind == OP_SNPDONE) begin
+        mshr_line_store[accepted.mshr] = offer_mshr_line;
+      end
+    end
     if (take_c) accepted = op_from_credit(offer_credit_part, offer_credit_src);
     if (take_s) accepted = op_from_scrub(offer_scrub_set, offer_scrub_way, offer_scrub_line);
     if (take_p) accepted = op_from_port(offer_port_op);
@@ -1678,7 +1700,7 @@ module tb_tagpipe #(
     else if ((take_m || take_c || take_s) && !port_due) port_losses++;
     check(
         mshr_ready == take_m && credit_ready == take_c && scrub_ready == take_s &&
-          port_ready == take_p,
+          port_ready == (model_init && (port_due || !(ok_m || ok_c || ok_s))),
         $sformatf(
         "ready mshr/credit/scrub/port %0d%0d%0d%0d, expected %0d%0d%0d%0d",
         mshr_ready,
@@ -1688,22 +1710,19 @@ module tb_tagpipe #(
         take_m,
         take_c,
         take_s,
-        take_p
+        model_init && (port_due || !(ok_m || ok_c || ok_s))
         ));
     check(credit_requeue == (take_m && accepted.credited), "credited waiter leaves the pool");
     check(
-        busy_valid[3:1] == {
-          stage4.valid && stage4.kind != OP_CREDIT,
+        busy_valid == {
           stage3.valid && stage3.kind != OP_CREDIT,
-          stage2.valid && stage2.kind != OP_CREDIT
+          stage2.valid && stage2.kind != OP_CREDIT,
+          stage1.valid && stage1.kind != OP_CREDIT
           },
         "busy set valid");
+    if (stage1.valid) check(int'(busy_set[0]) == stage1.set, "busy set s1");
     if (stage2.valid) check(int'(busy_set[1]) == stage2.set, "busy set s2");
     if (stage3.valid) check(int'(busy_set[2]) == stage3.set, "busy set s3");
-    if (stage4.valid) check(int'(busy_set[3]) == stage4.set, "busy set s4");
-    // entry 0 names the internal op that would enter, and is empty while the port is due
-    check(busy_valid[0] == (!port_due && (ok_m || (ok_s && !ok_c))), "busy set s1");
-    if (take_m || take_s) check(int'(busy_set[0]) == accepted.set, "busy set s1 value");
 
     // s4 effects
     if (stage4.valid) apply_s4(stage4);
@@ -1760,8 +1779,9 @@ module tb_tagpipe #(
     // pipe advances
     stage4 = stage3;
     stage3 = stage2;
-    stage2 = top_none();
-    if (take_m || take_c || take_s || take_p) stage2 = accepted;
+    stage2 = stage1;
+    stage1 = top_none();
+    if (take_m || take_c || take_s || take_p) stage1 = accepted;
 
     stimulus();
   endtask
@@ -1861,7 +1881,7 @@ module tb_tagpipe #(
         o.req = mb_req[m];
         o.way = 16'(mb_way[m]);
         o.victim_line = mb_vline[m];
-        o.line_data = random_line();
+        offer_mshr_line = random_line();
         c = int'(mb_req[m].src);
         case (kinds[pick])
           OfferVread: begin
@@ -1990,7 +2010,7 @@ module tb_tagpipe #(
           hold_mshr++;
           hold_wait++;
         end
-        // the port offers only with credits, except now and then to test the pipe's own check
+        // the port queues an op only with credits, except now and then one that waits for them
         if (credits_for(1, c, !write, 1) || $urandom_range(7) == 0 || p.req.credited) begin
           offer_port = 1;
           offer_port_op = p;
@@ -2056,6 +2076,7 @@ module tb_tagpipe #(
   // wait entry
   function automatic bit credit_room();
     int busy = 0;
+    if (stage1.valid) busy++;
     if (stage2.valid) busy++;
     if (stage3.valid) busy++;
     if (stage4.valid) busy++;
@@ -2074,7 +2095,7 @@ module tb_tagpipe #(
 
     mshr_valid <= offer_mshr;
     mshr_op <= offer_mshr_op;
-    port_valid <= offer_port;
+    port_valid <= port_eligible();
     port_op <= offer_port_op;
     scrub_valid <= offer_scrub;
     scrub_set <= SetBits'(offer_scrub_set);
@@ -2116,6 +2137,13 @@ module tb_tagpipe #(
       step();
     end
     cycle++;
+  end
+
+  // the mshr line ram: read in s2, the line in s3
+  always @(posedge clk) begin
+    if (mshr_line_rd) begin
+      mshr_line <= mshr_line_store[mshr_line_rd_mshr];
+    end
   end
 
   // run
@@ -2213,7 +2241,8 @@ module tb_tagpipe #(
     reserve_wait  = 0;
     reserve_mshr  = 0;
     idle(40);
-    check(!stage2.valid && !stage3.valid && !stage4.valid && !offer_port && !offer_mshr,
+    check(!stage1.valid && !stage2.valid && !stage3.valid && !stage4.valid && !offer_port &&
+          !offer_mshr,
           "directed phase starts on an idle pipe");
 
     // one free mshr, two misses in consecutive cycles from two cores

@@ -93,7 +93,7 @@ is described in doc/verification.rst.
 | figure | target | measured | source |
 |---|---|---|---|
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
-| aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.71 lines per cycle | `make test`, throughput_full |
+| aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.76 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 23 cycles (14 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
