@@ -26,10 +26,10 @@ class svl2_tb_io_read_line;
 endclass
 
 // Each line visit of an io write takes effect at one point between its AW handshake and its B
-// response. The model applies it at the first grant or memory write of the line that shows the
-// written bytes, or at the B response, whichever comes first. Visits of one line from one ID
-// are applied in AW and beat order. Each line visit of an io read may return any value that the
-// line held between its AR handshake and the beat that returns the visit's last byte.
+// response. The model applies it at the first grant, memory write or io read of the line that
+// shows the written bytes, or at the B response, whichever comes first. Visits of one line from
+// one ID are applied in AW and beat order. Each line visit of an io read may return any value
+// that the line held between its AR handshake and the beat that returns the visit's last byte.
 class svl2_tb_io_ref;
   svl2_tb_ref model;
   part_id_t part;
@@ -275,12 +275,30 @@ class svl2_tb_io_ref;
     return 1;
   endfunction
 
+  // An io write can take effect before its B response, so a read that returns the bytes of
+  // the oldest pending writes of its line applies them at that point.
+  function bit read_shows_writes(svl2_tb_io_read_line r);
+    svl2_tb_io_version v;
+    if (!write_pending(r.line)) return 0;
+    v = snapshot(r.line);
+    if (v.unknown) return 0;
+    for (int n = 1; n <= writes[r.line].size(); n++) begin
+      apply(writes[r.line][n-1], v.data, v.poison);
+      if (read_fits(r, v)) begin
+        commit(r.line, n, "an io read");
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function void read_done(svl2_tb_io_read_line r);
     bit fits = 0;
     bit reported = 0;
     svl2_tb_io_version last;
     logic [LineBytes-1:0] poisoned;
     foreach (r.versions[i]) if (read_fits(r, r.versions[i])) fits = 1;
+    if (!fits) fits = read_shows_writes(r);
     model.count("io_read_lines");
     if (!fits) begin
       last = r.versions[r.versions.size()-1];
