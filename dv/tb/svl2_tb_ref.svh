@@ -555,7 +555,9 @@ class svl2_tb_ref;
       rec.poison = '1;
       count("failed_line_fills");
     end else if (rec.lost_failure) begin
+      // an unrecorded failure is filled from memory without poison, only its data is unknown
       rec.unknown = 1;
+      rec.poison = '0;
       rec.lost_failure = 0;
     end
   endfunction
