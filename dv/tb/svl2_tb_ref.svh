@@ -474,6 +474,13 @@ class svl2_tb_ref;
     if (cmo != null) cmo.fill_seen(line);
     trace(line, $sformatf("memory read, failed-write entry %0b, unknown %0b", failed_table.exists(line), rec.unknown));
 
+    // words poisoned by an unrecorded failure come back from memory
+    if (rec.lost_failure) begin
+      for (int w = 0; w < WordsPerLine; w++) begin
+        if (rec.poison[w]) rec.data[w*64+:64] = image[w*64+:64];
+      end
+    end
+
     // a fill is issued only for a line that no cache holds, so memory must be current; poison
     // left by a failed fill and dropped clean, or by a cleared failed-write entry, is gone
     if (!rec.unknown && !failed_table.exists(line) && !rec.lost_failure) begin
