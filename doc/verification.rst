@@ -327,8 +327,11 @@ addresses, three per set, so that two ways overflow. Each L1 keeps at most one r
 one write transaction open, may drop a clean line or write an E line silently at any time, and
 answers snoops from the line's state, with a WriteBack in flight counted as modified. The
 memory answers only reads that it took, may answer a fill with an error, and has one
-write-back buffer. The port offers an operation only when the bank's busy-set, grant-entry and
-response-slot rules allow it. The data path is cut: the data RAM output is a free input and
+write-back buffer. The port follows the bank's handshake as svl2_port_bank_arb does. It offers
+an operation only on a set that no op in S1 to S3 holds, a read only with a free grant entry and
+response slot and a write only with a free response slot, and the operation is taken in a cycle
+in which it is valid and the bank is ready. A dirty snoop answer reaches the bank only after a
+cycle in which ``snprsp_hold_o`` was low, because the port registers the answer it picks. The data path is cut: the data RAM output is a free input and
 the RAM holds no bit errors, so no scrub is queued. Tokens are free inputs, the ceilings are
 free and steady between one and two MSHRs, as PART_MSHR allows, the minimums are zero and every
 way is allowed to both partitions. The bank's maintenance step input is tied low and the formal
@@ -347,7 +350,7 @@ that a port added to a unit stops the proof instead of becoming a free input.
    * - one transaction per line: no two MSHRs lock one line, request or victim
        (``one_transaction_per_line_a``)
      - bank_prove
-     - smtbmc yices, k-induction with 38 lemmas
+     - smtbmc yices, k-induction with 40 lemmas
      - unbounded (k = 3)
      - pass
    * - the directory is consistent (``dir_consistent_a``)
@@ -408,11 +411,15 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - pass
 
 ``bank`` asserts all nine bank invariants to depth 28, and ``bank_prove`` proves the five in the table unbounded. The lemmas of ``formal/svl2_fv_bank_lemmas.sv`` are assertions proved by the same
-induction, never assumptions on design state: the tag pipe's stage rows against the tag RAM,
-MSHRs against the tag RAM and each other, the wait pool, credit reservations and partition
+induction, never assumptions on design state: the ops of S1 to S4 and their rows against the
+tag RAM, the pin flops of the tag and data RAMs against S1 and S4, MSHRs against the tag RAM and
+each other, the wait pool, credit reservations and partition
 charges, each core's open transactions, slot and grant entry counts, snoops queued and answered,
 and the abstract memory. The other four invariants need lemmas that tie each line's state in an
 L1 to the snoop answers, keep bits and grants in flight, and the drafted set does not yet close.
+The tag RAM registers its pins, so the last write of the reset walk reaches the array in the
+first cycle of ``init_done``. The directory invariants and lemmas are checked from the cycle
+after it, and no op can read the RAM earlier.
 
 The grant bound assumes what section Guarantees of the Interface Specification states: the
 memory finishes each read within M = 2 cycles and grants a waiting write-back buffer within M

@@ -77,6 +77,7 @@ module svl2_fv_bank (
   wr_outcome_e wr_outcome;
   logic [1:0] wr_outcome_core;
   logic [Cores-1:0] snprsp_seen;
+  logic snprsp_hold;
   logic [Cores-1:0] rsp_valid;
   svl2_rsp_msg_t [Cores-1:0] rsp;
   logic [Cores-1:0] snp_valid;
@@ -172,7 +173,7 @@ module svl2_fv_bank (
       .wbuf_req_part_o   (wbuf_req_part),
       .wbuf_gnt_valid_i  (wbuf_gnt_i),
       .wbuf_gnt_idx_i    (1'b0),
-      .snprsp_hold_o     (),
+      .snprsp_hold_o     (snprsp_hold),
       .wbuf_l2_valid_o   (wbuf_l2_valid),
       .wbuf_l2_idx_o     (wbuf_l2_idx),
       .wbuf_l2_data_o    (wbuf_l2_data),
@@ -293,8 +294,21 @@ module svl2_fv_bank (
   logic port_take;
   assign port_take = port_op_valid && port_op_ready;
 
+  // The port registers the snoop answer it picks, and it picks no dirty answer in a cycle of
+  // snprsp_hold, so a dirty answer reaches the bank only after a cycle with the hold low.
+  logic snprsp_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      snprsp_hold_q <= 1'b0;
+    end else begin
+      snprsp_hold_q <= snprsp_hold;
+    end
+  end
+
   // snoop answers and acks toward the bank, one of each per cycle
-  assign snprsp_valid = rst_ni && snprsp_send_i && ans_valid_q[snprsp_core_i][snprsp_slot_i];
+  assign snprsp_valid = rst_ni && snprsp_send_i && ans_valid_q[snprsp_core_i][snprsp_slot_i]
+                        && !(snprsp.dirty && snprsp_hold_q);
   always_comb begin
     logic [3:0] ans;
     ans = ans_q[snprsp_core_i][snprsp_slot_i];
@@ -565,6 +579,31 @@ module svl2_fv_bank (
   assign row[0] = u_bank.u_tagpipe.u_tag_ram.gen_model.mem_q[0];
   assign row[1] = u_bank.u_tagpipe.u_tag_ram.gen_model.mem_q[1];
 
+  // tag ram pins, one cycle ahead of the array
+  logic tag_rd_pin_en;
+  logic [0:0] tag_rd_pin_addr;
+  logic tag_wr_pin_en;
+  logic [0:0] tag_wr_pin_addr;
+  row_t tag_wr_pin_row;
+
+  assign tag_rd_pin_en = u_bank.u_tagpipe.u_tag_ram.gen_model.pin_rd_en;
+  assign tag_rd_pin_addr = u_bank.u_tagpipe.u_tag_ram.gen_model.pin_rd_addr;
+  assign tag_wr_pin_en = u_bank.u_tagpipe.u_tag_ram.gen_model.pin_wr_en;
+  assign tag_wr_pin_addr = u_bank.u_tagpipe.u_tag_ram.gen_model.pin_wr_addr;
+  assign tag_wr_pin_row = u_bank.u_tagpipe.u_tag_ram.gen_model.pin_wr_data;
+
+  // The last write of the reset walk leaves the pin flops in the first cycle of init_done, so
+  // the directory is checked from the cycle after. No op reads the ram before then.
+  logic ram_ready_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ram_ready_q <= 1'b0;
+    end else begin
+      ram_ready_q <= init_done;
+    end
+  end
+
   // exclusive means exactly one presence bit, and a set holds a tag at most once
   logic dir_bad;
   always_comb begin
@@ -583,7 +622,7 @@ module svl2_fv_bank (
     end
   end
   dir_consistent_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !dir_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !dir_bad);
 
   // presence of a line for a core, from the tag ram or the victim record of an mshr whose
   // snoop to that core is still unanswered
@@ -645,9 +684,9 @@ module svl2_fv_bank (
   single_writer_a :
   assert property (@(posedge clk_i) !rst_ni || !writer_bad);
   inclusion_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !inclusion_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !inclusion_bad);
   owner_recorded_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !owner_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !owner_bad);
 
   // one transaction per line: busy mshrs hold distinct request lines and victim locks
   logic [Mshrs-1:0] busy;

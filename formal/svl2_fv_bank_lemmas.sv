@@ -29,35 +29,43 @@
     return ram_holds(line, 0) || ram_holds(line, 1);
   endfunction
 
-  // pipe stages s2 to s4
-  logic [2:0] stage_valid;
-  logic [2:0] stage_holds;
-  pipe_kind_e [2:0] stage_kind;
-  logic [2:0][0:0] stage_set;
-  line_addr_t [2:0] stage_line;
-  logic [2:0][0:0] stage_mshr;
-  logic [2:0] stage_replay;
-  logic [2:0][0:0] stage_way;
-  svl2_bank_req_t [2:0] stage_req;
+  // pipe stages s1 to s4
+  logic [3:0] stage_valid;
+  logic [3:0] stage_holds;
+  pipe_kind_e [3:0] stage_kind;
+  logic [3:0][0:0] stage_set;
+  line_addr_t [3:0] stage_line;
+  logic [3:0][0:0] stage_mshr;
+  logic [3:0] stage_replay;
+  logic [3:0][0:0] stage_way;
+  svl2_bank_req_t [3:0] stage_req;
 
   always_comb begin
     stage_valid = {u_bank.u_tagpipe.s4_valid_q, u_bank.u_tagpipe.s3_valid_q,
-                   u_bank.u_tagpipe.s2_valid_q};
+                   u_bank.u_tagpipe.s2_valid_q,
+                   u_bank.u_tagpipe.s1_valid_q};
     stage_kind = {u_bank.u_tagpipe.s4_op_q.kind, u_bank.u_tagpipe.s3_op_q.kind,
-                  u_bank.u_tagpipe.s2_op_q.kind};
+                  u_bank.u_tagpipe.s2_op_q.kind,
+                   u_bank.u_tagpipe.s1_op_q.kind};
     stage_set = {u_bank.u_tagpipe.s4_op_q.set, u_bank.u_tagpipe.s3_op_q.set,
-                 u_bank.u_tagpipe.s2_op_q.set};
+                 u_bank.u_tagpipe.s2_op_q.set,
+                   u_bank.u_tagpipe.s1_op_q.set};
     stage_line = {u_bank.u_tagpipe.s4_op_q.req.line, u_bank.u_tagpipe.s3_op_q.req.line,
-                  u_bank.u_tagpipe.s2_op_q.req.line};
+                  u_bank.u_tagpipe.s2_op_q.req.line,
+                   u_bank.u_tagpipe.s1_op_q.req.line};
     stage_mshr = {u_bank.u_tagpipe.s4_op_q.mshr, u_bank.u_tagpipe.s3_op_q.mshr,
-                  u_bank.u_tagpipe.s2_op_q.mshr};
+                  u_bank.u_tagpipe.s2_op_q.mshr,
+                   u_bank.u_tagpipe.s1_op_q.mshr};
     stage_replay = {u_bank.u_tagpipe.s4_op_q.replay, u_bank.u_tagpipe.s3_op_q.replay,
-                    u_bank.u_tagpipe.s2_op_q.replay};
+                    u_bank.u_tagpipe.s2_op_q.replay,
+                   u_bank.u_tagpipe.s1_op_q.replay};
     stage_way = {u_bank.u_tagpipe.s4_op_q.way, u_bank.u_tagpipe.s3_op_q.way,
-                 u_bank.u_tagpipe.s2_op_q.way};
+                 u_bank.u_tagpipe.s2_op_q.way,
+                   u_bank.u_tagpipe.s1_op_q.way};
     stage_req = {u_bank.u_tagpipe.s4_op_q.req, u_bank.u_tagpipe.s3_op_q.req,
-                 u_bank.u_tagpipe.s2_op_q.req};
-    for (int unsigned s = 0; s < 3; s++) begin
+                 u_bank.u_tagpipe.s2_op_q.req,
+                   u_bank.u_tagpipe.s1_op_q.req};
+    for (int unsigned s = 0; s < 4; s++) begin
       stage_holds[s] = stage_valid[s] && stage_kind[s] != OP_CREDIT;
     end
   end
@@ -69,18 +77,38 @@
         || u_bank.u_mshr.u_wait_pool.entry_valid_q != '0
         || u_bank.u_mshr.u_wait_pool.list_valid_q != '0 || st_q != '0 || ack_owed_q != '0
         || ans_valid_q != '0 || wr_state_q != '0;
+    for (int unsigned c = 0; c < Cores; c++) begin
+      walk_bad |= rd_state_q[c] inside {RdInBank, RdRetried};
+    end
     for (int unsigned m = 0; m < Mshrs; m++) begin
       walk_bad |= u_bank.u_mshr.phase_q[m] != PhIdle;
     end
   end
   lemma_walk_idle_a :
-  assert property (@(posedge clk_i) !rst_ni || u_bank.u_tagpipe.init_done_q || !walk_bad);
+  assert property (@(posedge clk_i) !rst_ni || (ram_ready_q ? init_done : !walk_bad));
+
+  // The walk clears set 0 and then set 1 through the pin flops, so each clear lands a cycle
+  // after it is issued and the last one in the first cycle of init_done.
+  logic walk_rows_bad;
+  always_comb begin
+    walk_rows_bad = 1'b0;
+    if (!init_done && u_bank.u_tagpipe.walk_set_q == 1'b1
+        && !(tag_wr_pin_en && tag_wr_pin_addr == 1'b0 && tag_wr_pin_row == '0)) begin
+      walk_rows_bad = 1'b1;
+    end
+    if (init_done && !ram_ready_q && (row[0] != '0
+        || !(tag_wr_pin_en && tag_wr_pin_addr == 1'b1 && tag_wr_pin_row == '0))) begin
+      walk_rows_bad = 1'b1;
+    end
+  end
+  lemma_walk_rows_a :
+  assert property (@(posedge clk_i) !rst_ni || !walk_rows_bad);
 
   // no scrub, maintenance or io ops
   logic kinds_bad;
   always_comb begin
     kinds_bad = u_bank.u_data.scrub_live_q != '0 || u_bank.u_mshr.cmo_q != '0;
-    for (int unsigned s = 0; s < 3; s++) begin
+    for (int unsigned s = 0; s < 4; s++) begin
       kinds_bad |= stage_valid[s] && !(stage_kind[s] inside {OP_REQ, OP_WRITE, OP_FILL,
           OP_SNPDONE, OP_GRANT, OP_VREAD, OP_CREDIT});
     end
@@ -88,15 +116,15 @@
   lemma_kinds_a :
   assert property (@(posedge clk_i) !rst_ni || !kinds_bad);
 
-  // one op per set in s2 to s4
+  // one op per set in s1 to s4
   logic stage_bad;
   always_comb begin
     stage_bad = 1'b0;
-    for (int unsigned s = 0; s < 3; s++) begin
+    for (int unsigned s = 0; s < 4; s++) begin
       if (stage_holds[s] && (!line_ok(stage_line[s]) || stage_set[s] != stage_line[s][0])) begin
         stage_bad = 1'b1;
       end
-      for (int unsigned t = s + 1; t < 3; t++) begin
+      for (int unsigned t = s + 1; t < 4; t++) begin
         if (stage_holds[s] && stage_holds[t] && stage_set[s] == stage_set[t]) stage_bad = 1'b1;
       end
     end
@@ -108,22 +136,45 @@
   logic row_bad;
   always_comb begin
     row_bad = 1'b0;
-    if (stage_holds[0] && u_bank.u_tagpipe.u_tag_ram.gen_model.rd_data_q != row[stage_set[0]]) begin
+    if (stage_holds[1] && u_bank.u_tagpipe.u_tag_ram.gen_model.rd_data_q != row[stage_set[1]]) begin
       row_bad = 1'b1;
     end
-    if (stage_holds[1] && (u_bank.u_tagpipe.s3_row_q != row[stage_set[1]]
+    if (stage_holds[2] && (u_bank.u_tagpipe.s3_row_q != row[stage_set[2]]
         || u_bank.u_tagpipe.s3_entry_q
            != u_bank.u_tagpipe.s3_row_q.ways[u_bank.u_tagpipe.s3_way_q])) begin
       row_bad = 1'b1;
     end
-    if (stage_holds[2] && (u_bank.u_tagpipe.s4_row_q != row[stage_set[2]]
-        || u_bank.u_tagpipe.s4_entry_q
-           != u_bank.u_tagpipe.s4_row_q.ways[u_bank.u_tagpipe.s4_way_q])) begin
+    if (stage_holds[3]
+        && u_bank.u_tagpipe.s4_entry_q != row[stage_set[3]].ways[u_bank.u_tagpipe.s4_way_q]) begin
       row_bad = 1'b1;
     end
   end
   lemma_stage_rows_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !row_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !row_bad);
+
+  // tag ram pin flops
+  logic pins_bad;
+  always_comb begin
+    pins_bad = tag_rd_pin_en != u_bank.u_tagpipe.s1_valid_q
+        || (u_bank.u_tagpipe.s1_valid_q && tag_rd_pin_addr != u_bank.u_tagpipe.s1_op_q.set);
+    if (tag_wr_pin_en != (u_bank.u_tagpipe.s4_valid_q
+        && (u_bank.u_tagpipe.s4_dec_q.upd_en || u_bank.u_tagpipe.s4_dec_q.touch))) begin
+      pins_bad = 1'b1;
+    end
+    if (u_bank.u_tagpipe.s4_valid_q && u_bank.u_tagpipe.s4_dec_q.upd_en
+        && tag_wr_pin_row.ways[u_bank.u_tagpipe.s4_way_q] != u_bank.u_tagpipe.s4_dec_q.upd_entry) begin
+      pins_bad = 1'b1;
+    end
+    if (stage_holds[3] && (tag_wr_pin_addr != stage_set[3]
+        || (!u_bank.u_tagpipe.s4_dec_q.upd_en
+            && tag_wr_pin_row.ways[u_bank.u_tagpipe.s4_way_q] != u_bank.u_tagpipe.s4_entry_q)
+        || tag_wr_pin_row.ways[!u_bank.u_tagpipe.s4_way_q]
+           != row[stage_set[3]].ways[!u_bank.u_tagpipe.s4_way_q])) begin
+      pins_bad = 1'b1;
+    end
+  end
+  lemma_tag_pins_a :
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !pins_bad);
 
   // s3 hit and hit way
   logic hit_bad;
@@ -131,14 +182,14 @@
     logic [1:0] match;
     for (int unsigned w = 0; w < 2; w++) begin
       match[w] = u_bank.u_tagpipe.s3_row_q.ways[w].valid
-          && u_bank.u_tagpipe.s3_row_q.ways[w].tag == 9'(stage_line[1] >> 1);
+          && u_bank.u_tagpipe.s3_row_q.ways[w].tag == 9'(stage_line[2] >> 1);
     end
-    hit_bad = stage_holds[1] && (u_bank.u_tagpipe.s3_hit_q != (match != '0)
-        || (!(stage_kind[1] inside {OP_FILL, OP_VREAD}) && match != '0
+    hit_bad = stage_holds[2] && (u_bank.u_tagpipe.s3_hit_q != (match != '0)
+        || (!(stage_kind[2] inside {OP_FILL, OP_VREAD}) && match != '0
             && !match[u_bank.u_tagpipe.s3_way_q]));
   end
   lemma_s3_hit_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !hit_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !hit_bad);
 
   // tags in play
   logic tag_bad;
@@ -151,7 +202,7 @@
     end
   end
   lemma_tags_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !tag_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !tag_bad);
 
   // mshr entries
   logic mshr_bad;
@@ -182,7 +233,7 @@
     for (int unsigned m = 0; m < Mshrs; m++) begin
       fill_pending[m] = u_bank.u_mshr.need_fill_q[m]
           && u_bank.u_mshr.phase_q[m] inside {PhWait, PhComplete};
-      for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned s = 0; s < 4; s++) begin
         if (stage_valid[s] && stage_kind[s] == OP_FILL && stage_mshr[s] == 1'(m)) begin
           fill_pending[m] = 1'b1;
         end
@@ -226,7 +277,7 @@
     end
   end
   lemma_lock_ram_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !lock_ram_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !lock_ram_bad);
 
   // victims of s3 and s4 unlocked
   function automatic logic line_locked(line_addr_t line);
@@ -243,36 +294,36 @@
 
   line_addr_t s3_victim_line;
   line_addr_t s4_victim_line;
-  assign s3_victim_line = line_addr_t'({u_bank.u_tagpipe.s3_entry_q.tag, stage_set[1]});
-  assign s4_victim_line = line_addr_t'({u_bank.u_tagpipe.s4_entry_q.tag, stage_set[2]});
+  assign s3_victim_line = line_addr_t'({u_bank.u_tagpipe.s3_entry_q.tag, stage_set[2]});
+  assign s4_victim_line = line_addr_t'({u_bank.u_tagpipe.s4_entry_q.tag, stage_set[3]});
 
   logic victim_bad;
   always_comb begin
     victim_bad = 1'b0;
-    if (stage_holds[1] && stage_kind[1] == OP_REQ && !u_bank.u_tagpipe.s3_hit_q
+    if (stage_holds[2] && stage_kind[2] == OP_REQ && !u_bank.u_tagpipe.s3_hit_q
         && u_bank.u_tagpipe.s3_victim_ok_q && u_bank.u_tagpipe.s3_entry_q.valid
         && line_locked(s3_victim_line)) begin
       victim_bad = 1'b1;
     end
-    if (stage_holds[2] && u_bank.u_tagpipe.s4_dec_q.victim_valid
+    if (stage_holds[3] && u_bank.u_tagpipe.s4_dec_q.victim_valid
         && line_locked(s4_victim_line)) begin
       victim_bad = 1'b1;
     end
   end
   lemma_victim_unlocked_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !victim_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !victim_bad);
 
   // s4 starts only on unlocked lines
   logic start_bad;
   always_comb begin
     logic [0:0] own;
-    own = u_bank.u_tagpipe.s4_dec_q.alloc ? u_bank.u_mshr.alloc_idx_q : stage_mshr[2];
+    own = u_bank.u_tagpipe.s4_dec_q.alloc ? u_bank.u_mshr.alloc_idx_q : stage_mshr[3];
     start_bad = 1'b0;
-    if (stage_valid[2] && (u_bank.u_tagpipe.s4_dec_q.alloc
+    if (stage_valid[3] && (u_bank.u_tagpipe.s4_dec_q.alloc
         || u_bank.u_tagpipe.s4_dec_q.takeover)) begin
       for (int unsigned m = 0; m < Mshrs; m++) begin
-        if (own != 1'(m) && ((busy[m] && u_bank.u_mshr.req_q[m].line == stage_line[2])
-            || (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_line_q[m] == stage_line[2]))) begin
+        if (own != 1'(m) && ((busy[m] && u_bank.u_mshr.req_q[m].line == stage_line[3])
+            || (u_bank.u_mshr.vic_lock_q[m] && u_bank.u_mshr.vic_line_q[m] == stage_line[3]))) begin
           start_bad = 1'b1;
         end
       end
@@ -374,11 +425,11 @@
   lemma_l1_lines_a :
   assert property (@(posedge clk_i) !rst_ni || !l1_bad);
 
-  // op fields in s2 to s4
+  // op fields in s1 to s4
   logic op_bad;
   always_comb begin
     op_bad = 1'b0;
-    for (int unsigned s = 0; s < 3; s++) begin
+    for (int unsigned s = 0; s < 4; s++) begin
       requester_t src;
       logic is_core;
       logic is_io;
@@ -391,6 +442,18 @@
       logic rsv_rsp;
       unique case (s)
         0: begin
+          src = u_bank.u_tagpipe.s1_op_q.req.src;
+          is_core = u_bank.u_tagpipe.s1_op_q.is_core;
+          is_io = u_bank.u_tagpipe.s1_op_q.is_io;
+          core = u_bank.u_tagpipe.s1_op_q.core;
+          credited = u_bank.u_tagpipe.s1_op_q.credited;
+          req_credited = u_bank.u_tagpipe.s1_op_q.req.credited;
+          req = u_bank.u_tagpipe.s1_op_q.req;
+          rsv = u_bank.u_tagpipe.s1_op_q.rsv;
+          rsv_grant = u_bank.u_tagpipe.s1_op_q.rsv_grant;
+          rsv_rsp = u_bank.u_tagpipe.s1_op_q.rsv_rsp;
+        end
+        1: begin
           src = u_bank.u_tagpipe.s2_op_q.req.src;
           is_core = u_bank.u_tagpipe.s2_op_q.is_core;
           is_io = u_bank.u_tagpipe.s2_op_q.is_io;
@@ -402,7 +465,7 @@
           rsv_grant = u_bank.u_tagpipe.s2_op_q.rsv_grant;
           rsv_rsp = u_bank.u_tagpipe.s2_op_q.rsv_rsp;
         end
-        1: begin
+        2: begin
           src = u_bank.u_tagpipe.s3_op_q.req.src;
           is_core = u_bank.u_tagpipe.s3_op_q.is_core;
           is_io = u_bank.u_tagpipe.s3_op_q.is_io;
@@ -448,7 +511,7 @@
   logic new_row_bad;
   always_comb begin
     row_t new_row;
-    new_row = u_bank.u_tagpipe.s4_new_row;
+    new_row = tag_wr_pin_row;
     new_row_bad = 1'b0;
     for (int unsigned w = 0; w < 2; w++) begin
       if (new_row.ways[w].valid && new_row.ways[w].excl
@@ -463,7 +526,7 @@
     end
   end
   lemma_s4_row_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !stage_holds[2] || !new_row_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !stage_holds[3] || !new_row_bad);
 
   // fifo pointers
   function automatic logic fifo2_bad(logic rd_ptr, logic wr_ptr, logic [1:0] count);
@@ -520,7 +583,7 @@
       logic [1:0] replays;
       passes = '0;
       replays = '0;
-      for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned s = 0; s < 4; s++) begin
         if (stage_valid[s] && stage_mshr[s] == 1'(m)) begin
           passes += 2'(stage_kind[s] inside {OP_FILL, OP_SNPDONE, OP_GRANT});
           replays += 2'(stage_kind[s] == OP_REQ && stage_replay[s]);
@@ -578,10 +641,11 @@
       credited_l1_count += 4'(rd_state_q[c] == RdQueued && rd_credited_q[c]);
     end
     credited_op_count = 4'(stage_valid[0] && stage_kind[0] == OP_REQ
-                           && u_bank.u_tagpipe.s2_op_q.credited)
-        + 4'(stage_valid[1] && stage_kind[1] == OP_REQ && u_bank.u_tagpipe.s3_op_q.credited)
-        + 4'(stage_valid[2] && stage_kind[2] == OP_REQ && u_bank.u_tagpipe.s4_op_q.credited);
-    for (int unsigned s = 0; s < 3; s++) begin
+                           && u_bank.u_tagpipe.s1_op_q.credited)
+        + 4'(stage_valid[1] && stage_kind[1] == OP_REQ && u_bank.u_tagpipe.s2_op_q.credited)
+        + 4'(stage_valid[2] && stage_kind[2] == OP_REQ && u_bank.u_tagpipe.s3_op_q.credited)
+        + 4'(stage_valid[3] && stage_kind[3] == OP_REQ && u_bank.u_tagpipe.s4_op_q.credited);
+    for (int unsigned s = 0; s < 4; s++) begin
       credit_pass_count += 4'(stage_valid[s] && stage_kind[s] == OP_CREDIT);
     end
     for (int unsigned e = 0; e < WaitEntries; e++) begin
@@ -594,10 +658,10 @@
         + credit_pass_count + credit_rsp_count + credited_l1_count + credited_op_count
         + credited_wait_count
         || 4'(u_bank.u_mshr.free_count_q) < 4'(u_bank.u_credit.rsv_mshr_q)
-        + 4'(stage_valid[2] && !u_bank.u_tagpipe.s4_op_q.credited
+        + 4'(stage_valid[3] && !u_bank.u_tagpipe.s4_op_q.credited
              && u_bank.u_tagpipe.s4_dec_q.alloc)
         || 4'(u_bank.u_mshr.u_wait_pool.free_count_q) < 4'(u_bank.u_credit.rsv_wait_q)
-        + 4'(stage_valid[2] && !u_bank.u_tagpipe.s4_op_q.credited
+        + 4'(stage_valid[3] && !u_bank.u_tagpipe.s4_op_q.credited
              && u_bank.u_tagpipe.s4_dec_q.wait_valid);
   end
   lemma_reservations_a :
@@ -610,19 +674,19 @@
     logic [0:0] wait_holder;
     pin_holder = u_bank.u_tagpipe.s3_pin_holder_q;
     wait_holder = u_bank.u_tagpipe.s4_dec_q.wait_holder;
-    holder_bad = (stage_valid[1] && u_bank.u_tagpipe.s3_pin_any_q
+    holder_bad = (stage_valid[2] && u_bank.u_tagpipe.s3_pin_any_q
         && (u_bank.u_mshr.free_q[pin_holder] || (u_bank.u_mshr.phase_q[pin_holder] == PhIdle
             && u_bank.u_mshr.u_free.idle_prev_q[pin_holder])))
-        || (stage_valid[1] && u_bank.u_tagpipe.s3_pin_any_q
-            && u_bank.u_mshr.req_q[pin_holder].line[0] != stage_set[1])
-        || (stage_valid[2] && u_bank.u_tagpipe.s4_dec_q.wait_valid
+        || (stage_valid[2] && u_bank.u_tagpipe.s3_pin_any_q
+            && u_bank.u_mshr.req_q[pin_holder].line[0] != stage_set[2])
+        || (stage_valid[3] && u_bank.u_tagpipe.s4_dec_q.wait_valid
             && (u_bank.u_mshr.free_q[wait_holder]
                 || (u_bank.u_tagpipe.s4_dec_q.wait_kind == WAIT_LINE
-                    && u_bank.u_mshr.req_q[wait_holder].line != stage_line[2])
+                    && u_bank.u_mshr.req_q[wait_holder].line != stage_line[3])
                 || (u_bank.u_tagpipe.s4_dec_q.wait_kind == WAIT_VICTIM
-                    && u_bank.u_mshr.vic_line_q[wait_holder] != stage_line[2])
+                    && u_bank.u_mshr.vic_line_q[wait_holder] != stage_line[3])
                 || (u_bank.u_tagpipe.s4_dec_q.wait_kind == WAIT_PINNED
-                    && u_bank.u_mshr.req_q[wait_holder].line[0] != stage_set[2])));
+                    && u_bank.u_mshr.req_q[wait_holder].line[0] != stage_set[3])));
   end
   lemma_holder_busy_a :
   assert property (@(posedge clk_i) !rst_ni || !holder_bad);
@@ -644,22 +708,25 @@
   logic [Cores-1:0][7:0] writes_open;
   logic [Cores-1:0][7:0] comps_open;
   logic [Cores-1:0][7:0] retries_open;
-  logic [Cores-1:0][2:0] stage_own;
-  logic [Cores-1:0][2:0] stage_rsv_grant;
-  logic [Cores-1:0][2:0] stage_rsv_rsp;
+  logic [Cores-1:0][3:0] stage_own;
+  logic [Cores-1:0][3:0] stage_rsv_grant;
+  logic [Cores-1:0][3:0] stage_rsv_rsp;
   logic [Cores-1:0][2:0] rsp_here;
   rsp_op_e [Cores-1:0][2:0] rsp_here_op;
   logic txn_bad;
 
   always_comb begin
     for (int unsigned c = 0; c < Cores; c++) begin
-      stage_own[c][0] = stage_valid[0] && u_bank.u_tagpipe.s2_op_q.req.src == requester_t'(c);
-      stage_own[c][1] = stage_valid[1] && u_bank.u_tagpipe.s3_op_q.req.src == requester_t'(c);
-      stage_own[c][2] = stage_valid[2] && u_bank.u_tagpipe.s4_op_q.req.src == requester_t'(c);
+      stage_own[c][0] = stage_valid[0] && u_bank.u_tagpipe.s1_op_q.req.src == requester_t'(c);
+      stage_own[c][1] = stage_valid[1] && u_bank.u_tagpipe.s2_op_q.req.src == requester_t'(c);
+      stage_own[c][2] = stage_valid[2] && u_bank.u_tagpipe.s3_op_q.req.src == requester_t'(c);
+      stage_own[c][3] = stage_valid[3] && u_bank.u_tagpipe.s4_op_q.req.src == requester_t'(c);
       stage_rsv_grant[c] = {u_bank.u_tagpipe.s4_op_q.rsv_grant, u_bank.u_tagpipe.s3_op_q.rsv_grant,
-                            u_bank.u_tagpipe.s2_op_q.rsv_grant} & stage_own[c];
+                            u_bank.u_tagpipe.s2_op_q.rsv_grant, u_bank.u_tagpipe.s1_op_q.rsv_grant}
+          & stage_own[c];
       stage_rsv_rsp[c] = {u_bank.u_tagpipe.s4_op_q.rsv_rsp, u_bank.u_tagpipe.s3_op_q.rsv_rsp,
-                          u_bank.u_tagpipe.s2_op_q.rsv_rsp} & stage_own[c];
+                          u_bank.u_tagpipe.s2_op_q.rsv_rsp, u_bank.u_tagpipe.s1_op_q.rsv_rsp}
+          & stage_own[c];
       rsp_here[c][0] = u_bank.u_data.d1_rsp_valid_q && u_bank.u_data.d1_core_q == 1'(c);
       rsp_here[c][1] = u_bank.u_data.d2_rsp_valid_q && u_bank.u_data.d2_core_q == 1'(c);
       rsp_here[c][2] = rsp_valid[c];
@@ -677,7 +744,7 @@
       retries_open[c] = '0;
       rsp_slot_used[c] = '0;
       grant_slot_used[c] = 4'(u_bank.u_snoop.grant_valid_q[c]);
-      for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned s = 0; s < 4; s++) begin
         reads_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_REQ);
         writes_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_WRITE);
         credits_open[c] += 8'(stage_own[c][s] && stage_kind[s] == OP_CREDIT);
@@ -761,7 +828,7 @@
     holders = '0;
     reads_out = 2'(u_bank.u_data.d1_wbuf_valid_q) + 2'(u_bank.u_data.d2_wbuf_valid_q);
     victim_progress_bad = 1'b0;
-    for (int unsigned s = 0; s < 3; s++) begin
+    for (int unsigned s = 0; s < 4; s++) begin
       reads_out += 2'(stage_valid[s] && stage_kind[s] == OP_VREAD);
     end
     for (int unsigned m = 0; m < Mshrs; m++) begin
@@ -821,12 +888,13 @@
     for (int unsigned c = 0; c < Cores; c++) begin
       logic [2:0] grants_out;
       grants_out = 3'(ack_owed_q[c]);
-      for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned s = 0; s < 4; s++) begin
         logic own;
         svl2_bank_req_t req;
         unique case (s)
-          0: req = u_bank.u_tagpipe.s2_op_q.req;
-          1: req = u_bank.u_tagpipe.s3_op_q.req;
+          0: req = u_bank.u_tagpipe.s1_op_q.req;
+          1: req = u_bank.u_tagpipe.s2_op_q.req;
+          2: req = u_bank.u_tagpipe.s3_op_q.req;
           default: req = u_bank.u_tagpipe.s4_op_q.req;
         endcase
         own = stage_valid[s] && req.src == requester_t'(c);
@@ -893,7 +961,7 @@
 
   // every way is allowed, so only pins leave s3 without a victim
   lemma_s3_victim_a :
-  assert property (@(posedge clk_i) !rst_ni || !stage_valid[1]
+  assert property (@(posedge clk_i) !rst_ni || !stage_valid[2]
       || u_bank.u_tagpipe.s3_victim_ok_q || u_bank.u_tagpipe.s3_pin_any_q);
 
   // write-back buffer index
@@ -901,9 +969,10 @@
   always_comb begin
     wbuf_index_bad = (u_bank.u_data.d1_wbuf_valid_q && u_bank.u_data.d1_wbuf_q != '0)
         || (u_bank.u_data.d2_wbuf_valid_q && u_bank.u_data.d2_wbuf_q != '0)
-        || (stage_valid[0] && stage_kind[0] == OP_VREAD && u_bank.u_tagpipe.s2_op_q.wbuf != '0)
-        || (stage_valid[1] && stage_kind[1] == OP_VREAD && u_bank.u_tagpipe.s3_op_q.wbuf != '0)
-        || (stage_valid[2] && stage_kind[2] == OP_VREAD && u_bank.u_tagpipe.s4_op_q.wbuf != '0);
+        || (stage_valid[0] && stage_kind[0] == OP_VREAD && u_bank.u_tagpipe.s1_op_q.wbuf != '0)
+        || (stage_valid[1] && stage_kind[1] == OP_VREAD && u_bank.u_tagpipe.s2_op_q.wbuf != '0)
+        || (stage_valid[2] && stage_kind[2] == OP_VREAD && u_bank.u_tagpipe.s3_op_q.wbuf != '0)
+        || (stage_valid[3] && stage_kind[3] == OP_VREAD && u_bank.u_tagpipe.s4_op_q.wbuf != '0);
   end
   lemma_wbuf_index_a :
   assert property (@(posedge clk_i) !rst_ni || !wbuf_index_bad);
@@ -917,10 +986,10 @@
   // fill and victim read ways
   lemma_own_way_a :
   assert property (@(posedge clk_i) !rst_ni
-      || !((stage_valid[1] && stage_kind[1] inside {OP_FILL, OP_VREAD}
-            && u_bank.u_tagpipe.s3_way_q != stage_way[1])
-           || (stage_valid[2] && stage_kind[2] inside {OP_FILL, OP_VREAD}
-               && u_bank.u_tagpipe.s4_way_q != stage_way[2])));
+      || !((stage_valid[2] && stage_kind[2] inside {OP_FILL, OP_VREAD}
+            && u_bank.u_tagpipe.s3_way_q != stage_way[2])
+           || (stage_valid[3] && stage_kind[3] inside {OP_FILL, OP_VREAD}
+               && u_bank.u_tagpipe.s4_way_q != stage_way[3])));
 
   // no io entries
   lemma_no_io_entry_a :
@@ -952,9 +1021,9 @@
   always_comb begin
     s3_pin_bad = 1'b0;
     for (int unsigned m = 0; m < Mshrs; m++) begin
-      if (stage_holds[1] && busy[m] && u_bank.u_mshr.req_q[m].line[0] == stage_set[1]
+      if (stage_holds[2] && busy[m] && u_bank.u_mshr.req_q[m].line[0] == stage_set[2]
           && (!u_bank.u_tagpipe.s3_pin_any_q
-              || (stage_kind[1] == OP_REQ && !u_bank.u_tagpipe.s3_hit_q
+              || (stage_kind[2] == OP_REQ && !u_bank.u_tagpipe.s3_hit_q
                   && u_bank.u_tagpipe.s3_victim_ok_q
                   && u_bank.u_tagpipe.s3_way_q == u_bank.u_mshr.way_q[m]))) begin
         s3_pin_bad = 1'b1;
@@ -1095,7 +1164,7 @@
         held += 4'(2'(e) < u_bank.u_credit.u_offer.count_q
                    && u_bank.u_credit.u_offer.storage_q[slot].part[0] == 1'(p));
       end
-      for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned s = 0; s < 4; s++) begin
         held += 4'(stage_valid[s] && stage_req[s].part[0] == 1'(p)
                    && (stage_kind[s] == OP_CREDIT || (stage_kind[s] == OP_REQ
                        && stage_req[s].credited)));
@@ -1146,16 +1215,16 @@
         if (!row[s].ways[w].valid && (row[s].ways[w].pres != '0 || row[s].ways[w].excl)) begin
           empty_way_bad = 1'b1;
         end
-        if (stage_holds[2] && !u_bank.u_tagpipe.s4_new_row.ways[w].valid
-            && (u_bank.u_tagpipe.s4_new_row.ways[w].pres != '0
-                || u_bank.u_tagpipe.s4_new_row.ways[w].excl)) begin
+        if (stage_holds[3] && !tag_wr_pin_row.ways[w].valid
+            && (tag_wr_pin_row.ways[w].pres != '0
+                || tag_wr_pin_row.ways[w].excl)) begin
           empty_way_bad = 1'b1;
         end
       end
     end
   end
   lemma_empty_ways_a :
-  assert property (@(posedge clk_i) !(rst_ni && init_done) || !empty_way_bad);
+  assert property (@(posedge clk_i) !(rst_ni && ram_ready_q) || !empty_way_bad);
 
   // An open read or write leaves its line alone: a ReadShared or ReadUnique line and a written
   // line stay I, a CleanUnique line is S or I, and a read and a write never share a line.

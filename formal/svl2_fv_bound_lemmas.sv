@@ -7,7 +7,7 @@
   localparam int unsigned HoldPhaseBound = 16;
   localparam int unsigned ReplayPhaseBound = 16;
   localparam int unsigned PhaseBits = $clog2(WaitPhaseBound + 2);
-  localparam int unsigned PipeDepth = 3;
+  localparam int unsigned PipeDepth = 4;
 
   // mshr phase and transaction ages
   logic [Mshrs-1:0][2:0] phase_prev_q;
@@ -17,7 +17,7 @@
   logic [Mshrs-1:0][WaitBits-1:0] txn_age_q;
   logic [Mshrs-1:0] fresh_q;
 
-  // ops that the port put into s2 to s4
+  // ops that the port put into s1 to s4
   logic [PipeDepth-1:0] from_port_q;
 
   always_comb begin
