@@ -391,8 +391,8 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - abc bmc3
      - 28
      - pass, bounded only
-   * - every write has its outcome and COMP within 5 cycles (``grant_bound_write_a``), with
-       seven phase lemmas
+   * - every write has its outcome and COMP within 6 cycles of its take, one cycle ahead of S1
+       (``grant_bound_write_a``), with seven phase lemmas
      - bank_bound_prove.closed
      - smtbmc yices, k-induction
      - unbounded (k = 3)
@@ -478,14 +478,13 @@ partition never above its ceiling). The snoop proof holds the maintenance victim
 leaves the write-back buffer request of each victim free.
 
 On this tree, ``make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"``
-passed the six unit proofs in 108 s (snoop), 28 s (mshr) and 6 to 8 s each, and ``make formal
-JOBS=2 FORMAL_PROOFS="bank_prove bank_bound_prove.closed"`` passed ``bank_prove`` in 163 s and
-``bank_bound_prove.closed`` in 120 s, on a machine shared with other builds. The bank lemmas gained ``lemma_data_pins_a``, which ties the
-data RAM pin flops to the S4 data command, because without it the induction of
-``lemma_victim_progress_a`` failed once the data RAM command was formed in S3. The other bank
-tasks were run on their own with ``formal/run_proof.sh`` on the tree just before the tag pipe
-and MSHR units were split, on a machine loaded to 15 to 18 by other builds, and not on this
-tree. Each further step of ``bank`` about doubles its time:
+passed the six unit proofs in 53 s, and ``make formal JOBS=2 FORMAL_PROOFS="bank_prove
+bank_bound_prove.closed"`` passed both in 152 s and 184 s, on a machine shared with other
+builds. ``bank``, ``bank_bound``, ``bank_bound_prove.bound`` and the ``bank_reach`` searches were
+not run on this tree. They were last run on their own with ``formal/run_proof.sh``
+on the tree just before the tag pipe and MSHR units were split, on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its time: The bank lemmas include ``lemma_data_pins_a``, which ties the
+data RAM pin flops to the S4 data command; without it the induction of
+``lemma_victim_progress_a`` fails once the data RAM command is formed in S3.
 depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
 needs, would take about four hours. ``bank_bound_prove.bound`` took 38 s to its counterexample, ``bank_bound`` 394 s and the searches 93 to 339 s each. The whole ``make formal`` was not run and would take well over an hour at JOBS=2, most of it the depth-28 ``bank`` run.
 

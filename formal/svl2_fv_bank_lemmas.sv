@@ -42,29 +42,21 @@
 
   always_comb begin
     stage_valid = {u_bank.u_tagpipe.s4_valid_q, u_bank.u_tagpipe.s3_valid_q,
-                   u_bank.u_tagpipe.s2_valid_q,
-                   u_bank.u_tagpipe.s1_valid_q};
+                   u_bank.u_tagpipe.s2_valid_q, u_bank.u_tagpipe.s1_valid_q};
     stage_kind = {u_bank.u_tagpipe.s4_op_q.kind, u_bank.u_tagpipe.s3_op_q.kind,
-                  u_bank.u_tagpipe.s2_op_q.kind,
-                   u_bank.u_tagpipe.s1_op_q.kind};
+                  u_bank.u_tagpipe.s2_op_q.kind, u_bank.u_tagpipe.s1_op_q.kind};
     stage_set = {u_bank.u_tagpipe.s4_op_q.set, u_bank.u_tagpipe.s3_op_q.set,
-                 u_bank.u_tagpipe.s2_op_q.set,
-                   u_bank.u_tagpipe.s1_op_q.set};
+                 u_bank.u_tagpipe.s2_op_q.set, u_bank.u_tagpipe.s1_op_q.set};
     stage_line = {u_bank.u_tagpipe.s4_op_q.req.line, u_bank.u_tagpipe.s3_op_q.req.line,
-                  u_bank.u_tagpipe.s2_op_q.req.line,
-                   u_bank.u_tagpipe.s1_op_q.req.line};
+                  u_bank.u_tagpipe.s2_op_q.req.line, u_bank.u_tagpipe.s1_op_q.req.line};
     stage_mshr = {u_bank.u_tagpipe.s4_op_q.mshr, u_bank.u_tagpipe.s3_op_q.mshr,
-                  u_bank.u_tagpipe.s2_op_q.mshr,
-                   u_bank.u_tagpipe.s1_op_q.mshr};
+                  u_bank.u_tagpipe.s2_op_q.mshr, u_bank.u_tagpipe.s1_op_q.mshr};
     stage_replay = {u_bank.u_tagpipe.s4_op_q.replay, u_bank.u_tagpipe.s3_op_q.replay,
-                    u_bank.u_tagpipe.s2_op_q.replay,
-                   u_bank.u_tagpipe.s1_op_q.replay};
+                    u_bank.u_tagpipe.s2_op_q.replay, u_bank.u_tagpipe.s1_op_q.replay};
     stage_way = {u_bank.u_tagpipe.s4_op_q.way, u_bank.u_tagpipe.s3_op_q.way,
-                 u_bank.u_tagpipe.s2_op_q.way,
-                   u_bank.u_tagpipe.s1_op_q.way};
+                 u_bank.u_tagpipe.s2_op_q.way, u_bank.u_tagpipe.s1_op_q.way};
     stage_req = {u_bank.u_tagpipe.s4_op_q.req, u_bank.u_tagpipe.s3_op_q.req,
-                 u_bank.u_tagpipe.s2_op_q.req,
-                   u_bank.u_tagpipe.s1_op_q.req};
+                 u_bank.u_tagpipe.s2_op_q.req, u_bank.u_tagpipe.s1_op_q.req};
     for (int unsigned s = 0; s < 4; s++) begin
       stage_holds[s] = stage_valid[s] && stage_kind[s] != OP_CREDIT;
     end
@@ -162,7 +154,8 @@
       pins_bad = 1'b1;
     end
     if (u_bank.u_tagpipe.s4_valid_q && u_bank.u_tagpipe.s4_dec_q.upd_en
-        && tag_wr_pin_row.ways[u_bank.u_tagpipe.s4_way_q] != u_bank.u_tagpipe.s4_dec_q.upd_entry) begin
+        && tag_wr_pin_row.ways[u_bank.u_tagpipe.s4_way_q]
+           != u_bank.u_tagpipe.s4_dec_q.upd_entry) begin
       pins_bad = 1'b1;
     end
     if (stage_holds[3] && (tag_wr_pin_addr != stage_set[3]
