@@ -480,11 +480,11 @@ leaves the write-back buffer request of each victim free.
 On this tree, ``make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"``
 passed the six unit proofs in 53 s, and ``make formal JOBS=2 FORMAL_PROOFS="bank_prove
 bank_bound_prove.closed"`` passed both in 152 s and 184 s, on a machine shared with other
-builds. ``bank``, ``bank_bound``, ``bank_bound_prove.bound`` and the ``bank_reach`` searches were
+builds. The bank lemmas include ``lemma_data_pins_a``, which ties the data RAM pin flops to
+the S4 data command; without it the induction of ``lemma_victim_progress_a`` fails once the
+data RAM command is formed in S3. ``bank``, ``bank_bound``, ``bank_bound_prove.bound`` and the ``bank_reach`` searches were
 not run on this tree. They were last run on their own with ``formal/run_proof.sh``
-on the tree just before the tag pipe and MSHR units were split, on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its time: The bank lemmas include ``lemma_data_pins_a``, which ties the
-data RAM pin flops to the S4 data command; without it the induction of
-``lemma_victim_progress_a`` fails once the data RAM command is formed in S3.
+on the tree just before the tag pipe and MSHR units were split, on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its time:
 depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
 needs, would take about four hours. ``bank_bound_prove.bound`` took 38 s to its counterexample, ``bank_bound`` 394 s and the searches 93 to 339 s each. The whole ``make formal`` was not run and would take well over an hour at JOBS=2, most of it the depth-28 ``bank`` run.
 
