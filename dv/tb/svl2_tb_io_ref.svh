@@ -218,6 +218,12 @@ class svl2_tb_io_ref;
       for (int b = 0; b < LineBytes; b++) begin
         if (w.mask[b] && !poison[b/8] && data[b*8+:8] !== w.data[b*8+:8]) return;
       end
+
+      // a write of all eight bytes of a word clears its poison, so a word the grant shows
+      // poisoned means the write has not landed yet and may still snoop the line
+      for (int k = 0; k < WordsPerLine; k++) begin
+        if (w.mask[k*8+:8] == 8'hff && poison[k]) return;
+      end
       void'(writes[line].pop_front());
       model.trace(line, $sformatf("io write %0d taken in with the adopted line", w.burst));
     end
