@@ -165,8 +165,8 @@ task automatic test_credit_takeover();
   report_case("waiter_on_filling_line_with_retry_pending", beside_retry, waiters);
 endtask
 
-// core 0 takes a missing line unique, stores and writes it back at once, while cores 1 to 3
-// spin on the line from the cycle its memory read goes out
+// core 0 takes a missing line unique, stores and writes it back at once, while cores 1 and 2
+// spin on the line from the cycle its memory read goes out and core 3 from core 0's store
 task automatic test_spinlock();
   int iterations = arg_int("iterations", 16);
   int bound = arg_int("wb_bound", 300);
@@ -183,7 +183,14 @@ task automatic test_spinlock();
     for (int c = 1; c < Cores; c++) begin
       fork
         automatic int core = c;
+        automatic int owner_ticket = t;
         begin
+          // Core 3 starts when core 0's store is done, so that a spinner sends while the
+          // WriteBack is in flight. Spinners that start at the memory read all wait on the fill,
+          // and the WriteBack can have its COMP before the first of them is granted.
+          while (core == Cores - 1 && !l1[0].done(owner_ticket) && spin_enable && !abort) begin
+            @(posedge clk);
+          end
           while (spin_enable && !abort) begin
             int ticket = chance(25) ? l1[core].store(x, core, random_word()) : l1[core].load(x, core);
             wait_op(core, ticket, 20000);
