@@ -360,8 +360,9 @@ their make target.
      - Not built yet (a known issue in the README). Planned: the WriteBack waits only until its grant's install has left S4, which a bit in the grant
        table entry records, and then follows the usual rule for a locked line.
      - ``spinlock_small`` and ``spinlock_full``, where core 0 writes back a line just filled
-       for it while cores 1 to 3 have spun on it since its read went to memory. The WriteBack
-       must have its COMP within 300 cycles of entering the core's queue
+       for it while cores 1 and 2 have spun on it since its read went to memory and core 3
+       starts spinning as core 0's store completes. The WriteBack must have its COMP within 300
+       cycles of entering the core's queue
    * - R19
      - The old line of a partial io write and a fill for another MSHR of the bank arrive in the
        same cycles, and a single write port cannot take four beats in two cycles. Dirty SNPRSP

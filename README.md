@@ -106,7 +106,7 @@ is described in doc/verification.rst.
 | streaming misses with retries | 0.5 lines per cycle | 0.392 | `make test`, stream_retry_full |
 | miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 70 / 70 cycles | `make test`, stream_dirty_full |
 | the same in the stream with retries, from the granted request / from its first send | | 73 / 86 cycles, 349 / 657 cycles | `make test`, stream_retry_full |
-| WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 49 cycles | `make test`, spinlock_small and spinlock_full |
+| WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 39 cycles | `make test`, spinlock_small and spinlock_full |
 | full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
 | full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints, on the tree before the data RAM pin flops | `make synth` |
 | data unit alone, full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 788.0 ps, no failing endpoint (-717.1 ps before the pin flops), 68,857 cells, 60 macros | `make synth SYN_TOP=svl2_data` |
