@@ -3,10 +3,18 @@ SVL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 # full: 1 MiB, 16 ways (make synth); pnr: 128 KiB, 8 ways (make pnr)
 SVL2_BUILD ?= full
 SVL2_TOP ?= svl2_top
-SVL2_FILE_LIST ?= rtl/svl2_cpu.f
+# cpu, or io for the build with the io slave (full build only)
+SVL2_VARIANT ?= cpu
+SVL2_FILE_LIST ?= rtl/svl2_$(SVL2_VARIANT).f
 
 ifeq ($(filter full pnr,$(SVL2_BUILD)),)
   $(error SVL2_BUILD must be full or pnr, not '$(SVL2_BUILD)')
+endif
+ifeq ($(filter cpu io,$(SVL2_VARIANT)),)
+  $(error SVL2_VARIANT must be cpu or io, not '$(SVL2_VARIANT)')
+endif
+ifeq ($(SVL2_BUILD)-$(SVL2_VARIANT),pnr-io)
+  $(error the pnr build has no io variant)
 endif
 
 # file lists name sources relative to the repository root and nest with -f
@@ -18,7 +26,7 @@ SVL2_SOURCES := $(shell cd $(SVL2_ROOT) && \
 export PLATFORM = asap7
 export DESIGN_NAME = $(SVL2_TOP)
 export DESIGN_NICKNAME = $(SVL2_TOP)
-export FLOW_VARIANT = $(SVL2_BUILD)
+export FLOW_VARIANT = $(SVL2_BUILD)$(if $(filter io,$(SVL2_VARIANT)),_io)
 export WORK_HOME ?= $(SVL2_ROOT)/build/syn/orfs
 
 export VERILOG_FILES = $(SVL2_SOURCES)
@@ -30,6 +38,10 @@ export SYNTH_HDL_FRONTEND = slang
 # u_rd.fill_mshr_q) look like state machines and their extraction runs for more than 20 minutes
 export SYNTH_ARGS = -noabc -nofsm
 export VERILOG_DEFINES = -D SVL2_ASAP7
+# the file lists' own defines are not read by the expansion above
+ifeq ($(SVL2_VARIANT),io)
+  export VERILOG_DEFINES += -D SVL2_IO
+endif
 ifeq ($(SVL2_BUILD),pnr)
   export VERILOG_DEFINES += -D SVL2_PNR
 endif

@@ -6,7 +6,10 @@ OPENROAD ?= openroad
 # SYN_BUILD=pnr synthesizes the layout build instead of the full one
 SYN_TOP ?= svl2_top
 SYN_BUILD ?= full
-SYN_NAME = $(SYN_TOP)_$(SYN_BUILD)
+# SYN_VARIANT=io synthesizes the full build with the io slave
+SYN_VARIANT ?= cpu
+SYN_FLOW_VARIANT = $(SYN_BUILD)$(if $(filter io,$(SYN_VARIANT)),_io)
+SYN_NAME = $(SYN_TOP)_$(SYN_FLOW_VARIANT)
 SYN_DIR = $(BUILD)/syn
 SYN_WORK = $(abspath $(SYN_DIR))/orfs
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)
@@ -14,7 +17,7 @@ SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)
 
 SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) SVL2_TOP=$(SYN_TOP) \
-  NUM_CORES=$(JOBS)
+  SVL2_VARIANT=$(SYN_VARIANT) NUM_CORES=$(JOBS)
 
 # liberty files of one corner, as the flow resolves them
 syn_libs = $$($(SYN_FLOW) SVL2_BUILD=$(1) print-$(2)_LIB_FILES | sed -n 's/^$(2)_LIB_FILES: //p')
@@ -32,7 +35,7 @@ synth:
 synth-timing:
 	SVL2_UNPLACED=1 SVL2_TOP=$(SYN_TOP) SVL2_SDC=syn/constraints.sdc \
 	  SVL2_LIBS="$(call syn_libs,$(SYN_BUILD),WC)" \
-	  SVL2_NETLIST=$(SYN_RESULTS)/$(SYN_BUILD)/1_2_yosys.v \
+	  SVL2_NETLIST=$(SYN_RESULTS)/$(SYN_FLOW_VARIANT)/1_2_yosys.v \
 	  SVL2_SECONDS="$$(cat $(SYN_DIR)/synth_$(SYN_NAME).seconds 2>/dev/null)" \
 	  SVL2_REPORT=$(SYN_DIR)/synth_$(SYN_NAME).rpt \
 	  SVL2_PATHS=$(SYN_DIR)/synth_$(SYN_NAME)_paths.rpt \
