@@ -1,7 +1,5 @@
-# bank invariants by k-induction over 3 cycles, strengthened by the lemmas in
-# svl2_fv_bank_lemmas.sv, each proved by the same induction
-# response_expected_a, single_writer_a, owner_recorded_a and inclusion_a do not close yet and are
-# removed here; bank.sby bounds them
+# all nine bank invariants by k-induction over 3 cycles, strengthened by the lemmas in
+# svl2_fv_bank_lemmas.sv and svl2_fv_line_lemmas.sv, each proved by the same induction
 # the data path is cut as in bank.sby
 [options]
 mode prove
@@ -11,9 +9,8 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D SVL2_FV_LEMMAS -Werror=unconnected-input-port -f files.f svl2_fv_bank.sv --top svl2_fv_bank
+read_slang -D SYNTHESIS -D SVL2_FV_LEMMAS -D SVL2_FV_LINE_LEMMAS -Werror=unconnected-input-port -f files.f svl2_fv_bank.sv --top svl2_fv_bank
 prep -top svl2_fv_bank
-chformal -remove -assert c:response_expected_a c:single_writer_a c:owner_recorded_a c:inclusion_a
 cutpoint w:u_bank.u_data.d2_scrub_q w:u_bank.u_data.d1_line
 techmap t:$shiftx
 setundef -anyseq
@@ -46,6 +43,7 @@ setundef -anyseq
 ../rtl/svl2_bank.sv
 svl2_fv_bank.sv
 svl2_fv_bank_lemmas.sv
+svl2_fv_line_lemmas.sv
 
 [file files.f]
 svl2_pkg.sv

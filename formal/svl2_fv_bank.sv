@@ -991,6 +991,11 @@ module svl2_fv_bank (
   `include "svl2_fv_bank_lemmas.sv"
 `endif
 
+  // lemmas that tie each l1 line to the directory, the snoops and the grants in flight
+`ifdef SVL2_FV_LINE_LEMMAS
+  `include "svl2_fv_line_lemmas.sv"
+`endif
+
   // phase lemmas of the unbounded grant bound
 `ifdef SVL2_FV_BOUND_LEMMAS
   `include "svl2_fv_bound_lemmas.sv"
