@@ -1,7 +1,8 @@
 # bank with abstract l1s and memory: single writer, inclusion, directory, one transaction per
 # line, responses expected once, snoop after ack, mshr ceiling
 # bounded proof from reset, with the invalidation walk in the first three cycles. Each further
-# step about doubles the run time, which sets the depth.
+# step about doubles the run time, which sets the depth. It stays out of the default list of
+# make formal, because bank_prove.sby proves the same nine invariants unbounded.
 # the data path is cut: no property reads data, and the data ram is assumed free of bit errors
 [options]
 mode bmc

@@ -3,22 +3,23 @@
 # Every search takes prompt l1s and lines of set 0 only. All but fill_error_with_waiter also
 # take a prompt memory and clean fills, and all but retry_then_credit take no refusal. The bank
 # proof allows each of these choices, so a trace is a run of the bank proof, and run_proof.sh
-# passes a task only when its step lies within the depth of bank.sby.
+# passes a task only when its step lies within the depth of bank_prove.sby, which is unbounded.
 # the fill error needs a late fill, so that a second read can queue behind the miss first
-# the search runs a few steps past the bank proof's depth, so that a case just beyond it shows
-# its step
+# the dirty victim and the dataless grant lie beyond step 31, so their searches run deeper
 [tasks]
-writeback_completion
-writeback_snoop_race
+writeback_completion short
+writeback_snoop_race short
 dataless_grant
-clean_unique_lost
+clean_unique_lost short
 dirty_victim_writeback
-fill_error_with_waiter
-retry_then_credit
+fill_error_with_waiter short
+retry_then_credit short
 
 [options]
 mode bmc
-depth 32
+short: depth 32
+dirty_victim_writeback: depth 40
+dataless_grant: depth 48
 expect fail
 
 [engines]

@@ -2,7 +2,7 @@ SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_REACH = writeback_completion writeback_snoop_race dataless_grant clean_unique_lost \
   dirty_victim_writeback fill_error_with_waiter retry_then_credit
-FORMAL_PROOFS ?= bank_bound bank bank_prove bank_bound_prove.closed bank_bound_prove.bound \
+FORMAL_PROOFS ?= bank_bound bank_prove bank_bound_prove.closed bank_bound_prove.bound \
   $(addprefix bank_reach.,$(FORMAL_REACH)) snoop mshr wait_pool mem port_link quota
 
 .PHONY: formal

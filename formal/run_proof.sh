@@ -21,17 +21,17 @@ else
   bound=unbounded
 fi
 # a reach run passes when its assertion fails, at the step of the trace, and only when that
-# step lies within the depth of the bank proof (steps 0 to depth - 1), or at any step when the
-# bank proof is unbounded
+# step lies within the depth of the bank proof of the nine invariants (steps 0 to depth - 1), or
+# at any step when that proof is unbounded
 if grep -q '^expect fail' "$sby_file"; then
-  proof_depth=$(sed -n 's/^depth //p' bank.sby)
+  proof_depth=$(sed -n 's/^depth //p' bank_prove.sby)
   proof_bound="bank proof's depth $proof_depth"
-  if grep -q '^mode prove' bank.sby; then
+  if grep -q '^mode prove' bank_prove.sby; then
     proof_depth=unbounded
     proof_bound="unbounded bank proof"
   fi
   step=$(sed -n 's/.*failed assertion .* step \([0-9]*\)$/\1/p' "$out/$name.log" | head -n 1)
-  bound="depth $(sed -n 's/^depth //p' "$sby_file") searched"
+  bound="depth $(${SBY:-sby} --dumpcfg "$sby_file" $task | sed -n 's/^depth //p') searched"
   case $result in
     FAIL)
       if [ -z "$step" ] || [ -z "$proof_depth" ]; then
