@@ -324,8 +324,11 @@ The bank proofs drive one ``svl2_bank`` (tag pipe, replacement, MSHRs, wait pool
 port queues and an abstract memory close it. They follow the Interface Specification (sections
 Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
 addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
-one write transaction open, may drop a clean line or write an E line silently at any time, and
-answers snoops from the line's state, with a WriteBack in flight counted as modified. The
+one write transaction open, may drop a clean line or write an E line silently at any time
+except on the line of its open read, and answers snoops from the line's state, with a WriteBack
+in flight counted as modified. Rule 4 of the Interface Specification allows a silent drop at any
+time, but the dataless grant needs that exception, because a CleanUnique whose L1 dropped the
+line while it was outstanding would receive GRANT_E_DATALESS for a line it no longer holds. The
 memory answers only reads that it took, may answer a fill with an error, and has one
 write-back buffer. The port follows the bank's handshake as svl2_port_bank_arb does. It offers
 an operation only on a set that no op in S1 to S3 holds, a read only with a free grant entry and
@@ -350,7 +353,7 @@ that a port added to a unit stops the proof instead of becoming a free input.
    * - one transaction per line: no two MSHRs lock one line, request or victim
        (``one_transaction_per_line_a``)
      - bank_prove
-     - smtbmc yices, k-induction with 40 lemmas
+     - smtbmc yices, k-induction with 48 lemmas
      - unbounded (k = 3)
      - pass
    * - the directory is consistent (``dir_consistent_a``)
@@ -374,23 +377,25 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - unbounded (k = 3)
      - pass
    * - single writer: no other core holds a line that a core holds in E or M
-       (``single_writer_a``), and the E or M holder is the recorded exclusive owner or has        its victim snoop due (``owner_recorded_a``)
-     - bank
-     - abc bmc3
-     - 28
-     - pass, bounded only
+       (``single_writer_a``), and the E or M holder is the recorded exclusive owner or has
+       its victim snoop due (``owner_recorded_a``)
+     - bank_prove
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - pass
    * - inclusion: every line an L1 holds has its presence bit or an MSHR victim record with
        its snoop due (``inclusion_a``)
-     - bank
-     - abc bmc3
-     - 28
-     - pass, bounded only
+     - bank_prove
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - pass
    * - nothing duplicated: every grant, RETRY and COMP answers an open request of its core,
-       and every CREDIT one RETRY of its partition (``response_expected_a``)
-     - bank
-     - abc bmc3
-     - 28
-     - pass, bounded only
+       every CREDIT one RETRY of its partition, and a dataless grant only a CleanUnique whose
+       L1 still holds the line in S (``response_expected_a``)
+     - bank_prove
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - pass
    * - every write has its outcome and COMP within 6 cycles of its take, one cycle ahead of S1
        (``grant_bound_write_a``), with seven phase lemmas
      - bank_bound_prove.closed
@@ -410,13 +415,30 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - 28
      - pass
 
-``bank`` asserts all nine bank invariants to depth 28, and ``bank_prove`` proves the five in the table unbounded. The lemmas of ``formal/svl2_fv_bank_lemmas.sv`` are assertions proved by the same
-induction, never assumptions on design state: the ops of S1 to S4 and their rows against the
-tag RAM, the pin flops of the tag and data RAMs against S1 and S4, MSHRs against the tag RAM and
-each other, the wait pool, credit reservations and partition
-charges, each core's open transactions, slot and grant entry counts, snoops queued and answered,
-and the abstract memory. The other four invariants need lemmas that tie each line's state in an
-L1 to the snoop answers, keep bits and grants in flight, and the drafted set does not yet close.
+``bank_prove`` proves all nine bank invariants unbounded. ``formal/bank.sby`` asserts the same
+nine to depth 28 with abc bmc3 and is left out of the default list of ``make formal``, because
+the unbounded proof covers it and it alone takes over an hour. The lemmas are assertions proved
+by the same induction, never assumptions on design state. The 40 lemmas of
+``formal/svl2_fv_bank_lemmas.sv`` cover the ops of S1 to S4 and their rows against the tag RAM,
+the pin flops of the tag and data RAMs against S1 and S4, MSHRs against the tag RAM and each
+other, the wait pool, credit reservations and partition charges, each core's open transactions,
+slot and grant entry counts, snoops queued and answered, and the abstract memory.
+
+The eight lemmas of ``formal/svl2_fv_line_lemmas.sv`` tie each line's state in each L1 to the
+directory. They take the state that the L1 will hold once the grant on its way to it is taken
+(a grant counts from S4 to the response slot), and the directory row with the write of S4
+applied, which is the row the tag RAM holds in the next cycle. With these, a line that an L1
+holds is present in the directory or has its victim snoop due, an E or M line is recorded as
+exclusively owned or has its victim snoop due, no other L1 holds it, and neither L1 holds in
+E or M a victim whose snoop is due to both. A snoop answer waiting in the L1, and an answer
+that the snoop unit has taken while the directory still shows the old presence (until the
+completion pass of its MSHR reaches S4), leave the line I, or S when the answer kept it. The other lemmas cover the
+keep bits in the snoop unit, the MSHR and the completion pass, the snoop set of each MSHR (a hit
+snoops the other holders and a miss fills, never both, and the completion pass waits for every
+answer), the directory between a completion pass and its deferred grant (no exclusive owner and
+no holder but the kept ones), the grant table entry of a grant on its way, and the CleanUnique
+line, which stays S until a snoop takes it, so that a dataless grant always finds it there.
+
 The tag RAM registers its pins, so the last write of the reset walk reaches the array in the
 first cycle of ``init_done``. The directory invariants and lemmas are checked from the cycle
 after it, and no op can read the RAM earlier.
@@ -431,14 +453,17 @@ its write, and each counter stops only at the answer to its own request. The pha
 an MSHR pass. The bounds of the MSHR wait, grant, hold and replay phases are not yet proved, and
 neither are reads that went through the wait pool, so the read and credit halves of the bound
 stay open. The write counter counts the time in the bank, not the wait of a parked write for its
-snoop answer before it is offered again.
+snoop answer before it is offered again. Both bound proofs take the lemmas of
+``formal/svl2_fv_bank_lemmas.sv`` only, and remove the four invariants that need the line
+lemmas, which ``bank_prove`` proves.
 
 Each ``bank_reach`` task removes the invariants, asserts that one corner case never happens and
-searches up to depth 32 for the trace that breaks it. Every search uses prompt L1s
+searches for the trace that breaks it, to depth 32, or to depth 40 for the dirty victim and 48
+for the dataless grant. Every search uses prompt L1s
 (``SVL2_FV_PROMPT``), which take every response and snoop in the cycle of its offer and answer as soon as the port can carry the answer, and L1 lines from set 0 only (``SVL2_FV_SET0_LINES``). All but the fill error search also use a prompt memory (``SVL2_FV_PROMPT_MEMORY``) and clean fills (``SVL2_FV_NO_FILL_ERROR``), and all but the RETRY search no refusals (``SVL2_FV_NO_REFUSAL``). The
-bank proof allows all of these choices, so each trace is a run of the bank proof. A task passes
-only when the step of its trace lies within the depth of the bank proof, and a case reached later
-or not at all fails ``make formal``. The reset walk and the memory latency are already at their
+bank proof allows all of these choices, so each trace is a run of the bank proof. Because
+``bank_prove`` is unbounded, a task passes at whatever step its trace is found, and a case that
+is not reached fails ``make formal``. The reset walk and the memory latency are already at their
 minimum, so the step counts come from the bank's own latencies.
 
 .. list-table::
@@ -449,25 +474,25 @@ minimum, so the step counts come from the bank's own latencies.
      - reached in step
    * - a WriteBack completion
      - writeback_completion
-     - 27
+     - 30
    * - a WriteBack racing a snoop
      - writeback_snoop_race
-     - 21
+     - 23
    * - a dataless CleanUnique grant
      - dataless_grant
-     - 38 in a search to depth 44, beyond depth 28 (fails)
+     - 42
    * - a CleanUnique that loses and becomes a ReadUnique
      - clean_unique_lost
-     - not by step 43 of a search to depth 44 (fails)
+     - not by step 31 of a search to depth 32 (fails)
    * - a dirty victim write-back
      - dirty_victim_writeback
-     - 29, beyond depth 28 (fails)
+     - 32
    * - a fill with SLVERR while a secondary miss waits
      - fill_error_with_waiter
-     - 12
+     - 13
    * - a RETRY followed by its CREDIT
      - retry_then_credit
-     - 18
+     - 20
 
 The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
 target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
@@ -477,16 +502,39 @@ conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservat
 partition never above its ceiling). The snoop proof holds the maintenance victim input low and
 leaves the write-back buffer request of each victim free.
 
-On this tree, ``make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"``
-passed the six unit proofs in 53 s, and ``make formal JOBS=2 FORMAL_PROOFS="bank_prove
-bank_bound_prove.closed"`` passed both in 152 s and 184 s, on a machine shared with other
-builds. The bank lemmas include ``lemma_data_pins_a``, which ties the data RAM pin flops to
-the S4 data command; without it the induction of ``lemma_victim_progress_a`` fails once the
-data RAM command is formed in S3. ``bank``, ``bank_bound``, ``bank_bound_prove.bound`` and the ``bank_reach`` searches were
-not run on this tree. They were last run on their own with ``formal/run_proof.sh``
-on the tree just before the tag pipe and MSHR units were split, on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its time:
-depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
-needs, would take about four hours. ``bank_bound_prove.bound`` took 38 s to its counterexample, ``bank_bound`` 394 s and the searches 93 to 339 s each. The whole ``make formal`` was not run and would take well over an hour at JOBS=2, most of it the depth-28 ``bank`` run.
+The runs below were made on this tree with ``make formal JOBS=2`` and a list of proofs, on an
+eight-core machine loaded to about 25 by other builds, so their times vary from run to run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - result
+     - time
+   * - bank_prove
+     - pass, unbounded (k = 3)
+     - 1,694 s (1,140 s in an earlier run)
+   * - bank_bound_prove.closed
+     - pass, unbounded (k = 3)
+     - 251 s
+   * - bank_bound_prove.bound
+     - induction counterexample at ``lemma_hold_phase_a`` (fails)
+     - 38 s
+   * - bank_reach searches
+     - six reached, clean_unique_lost not reached (fails)
+     - 48 s to 156 s each, and 537 s for the dataless grant
+   * - snoop, mshr, wait_pool, mem, port_link, quota
+     - pass, unbounded
+     - 75 s, 25 s, 5 s, 4 s, 7 s and 7 s
+
+Before the line lemmas, ``bank_prove`` proved five invariants in 152 s to 157 s. The bank lemmas
+include ``lemma_data_pins_a``, which ties the data RAM pin flops to the S4 data command, because
+without it the induction of ``lemma_victim_progress_a`` fails once the data RAM command is
+formed in S3. ``bank`` and ``bank_bound`` were not run on this tree. They were last run on their
+own with ``formal/run_proof.sh`` on the tree just before the tag pipe and MSHR units were split,
+on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its
+time: depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s. ``bank_bound`` took 394 s. The
+whole ``make formal`` was not run on this tree.
 
 In simulation, ``dv/tb/svl2_tb_checkers.sv`` binds ``svl2_tb_bank_checker`` to every ``svl2_bank`` in
 the top-level testbench, so the properties above run in every Verilator test at the small and
