@@ -517,6 +517,9 @@ eight-core machine loaded to about 25 by other builds, so their times vary from 
    * - bank_bound_prove.closed
      - pass, unbounded (k = 3)
      - 251 s
+   * - bank_bound
+     - pass, depth 28
+     - 168 s
    * - bank_bound_prove.bound
      - induction counterexample at ``lemma_hold_phase_a`` (fails)
      - 38 s
@@ -530,11 +533,12 @@ eight-core machine loaded to about 25 by other builds, so their times vary from 
 Before the line lemmas, ``bank_prove`` proved five invariants in 152 s to 157 s. The bank lemmas
 include ``lemma_data_pins_a``, which ties the data RAM pin flops to the S4 data command, because
 without it the induction of ``lemma_victim_progress_a`` fails once the data RAM command is
-formed in S3. ``bank`` and ``bank_bound`` were not run on this tree. They were last run on their
-own with ``formal/run_proof.sh`` on the tree just before the tag pipe and MSHR units were split,
-on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its
-time: depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s. ``bank_bound`` took 394 s. The
-whole ``make formal`` was not run on this tree.
+formed in S3. ``bank`` was not run on this tree. It was last run on its own with
+``formal/run_proof.sh`` on the tree just before the tag pipe and MSHR units were split, on a
+machine loaded to 15 to 18 by other builds, and each further step about doubled its time: depth
+24 took 322 s, 26 took 1,173 s and 28 took 3,974 s. Every proof of the default list of
+``make formal`` was run on this tree, in four runs with lists of proofs, but the whole list was
+not run at once.
 
 In simulation, ``dv/tb/svl2_tb_checkers.sv`` binds ``svl2_tb_bank_checker`` to every ``svl2_bank`` in
 the top-level testbench, so the properties above run in every Verilator test at the small and
