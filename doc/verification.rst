@@ -502,8 +502,9 @@ conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservat
 partition never above its ceiling). The snoop proof holds the maintenance victim input low and
 leaves the write-back buffer request of each victim free.
 
-The runs below were made on this tree with ``make formal JOBS=2`` and a list of proofs, on an
-eight-core machine loaded to about 25 by other builds, so their times vary from run to run.
+The runs below were made on this tree with ``make formal`` and a list of proofs, at ``JOBS=2``
+(``JOBS=1`` for bank_bound), on an eight-core machine loaded to about 25 by other builds, so
+their times vary from run to run.
 
 .. list-table::
    :header-rows: 1
