@@ -494,6 +494,9 @@ minimum, so the step counts come from the bank's own latencies.
      - retry_then_credit
      - 20
 
+The losing CleanUnique needs two cores to hold the line in S and two snoop rounds after that. A
+search of it to depth 56 was stopped after 24 minutes, with no trace up to step 46.
+
 The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
 target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
 replay), the wait pool (order, no loss or duplicate), the memory master (one write per line in
