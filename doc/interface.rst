@@ -1006,6 +1006,8 @@ see.
    the write-back buffer with final state I. A line that the L1 does not hold is answered with
    final state I and no data.
 4. Clean lines may be dropped silently or with Evict. Modified lines leave only by WriteBack.
+   A line whose CleanUnique is outstanding is kept in S until the grant or a snoop, because
+   GRANT_E_DATALESS relies on the L1's copy.
 5. Every grant is acknowledged on ACK, with its grant ID, as soon as the whole grant has been
    received. The L1 sends no other ACK.
 6. A RETRY is kept. Each CREDIT is used by exactly one resend of a request that was retried for

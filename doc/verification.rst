@@ -325,10 +325,9 @@ port queues and an abstract memory close it. They follow the Interface Specifica
 Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
 addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
 one write transaction open, may drop a clean line or write an E line silently at any time
-except on the line of its open read, and answers snoops from the line's state, with a WriteBack
-in flight counted as modified. Rule 4 of the Interface Specification allows a silent drop at any
-time, but the dataless grant needs that exception, because a CleanUnique whose L1 dropped the
-line while it was outstanding would receive GRANT_E_DATALESS for a line it no longer holds. The
+except on the line of its open read (rule 4 of the Interface Specification keeps a line whose
+CleanUnique is outstanding), and answers snoops from the line's state, with a WriteBack in
+flight counted as modified. The
 memory answers only reads that it took, may answer a fill with an error, and has one
 write-back buffer. The port follows the bank's handshake as svl2_port_bank_arb does. It offers
 an operation only on a set that no op in S1 to S3 holds, a read only with a free grant entry and
