@@ -2,40 +2,6 @@
 localparam int InjectSingle = 0;
 localparam int InjectDouble = 1;
 
-function automatic logic [31:0] ecc_inject_value(int bank, bit two_bits, bit check, int word,
-                                                 int bit_index);
-  return {18'h0, 6'(bit_index), 1'b0, 3'(word), 1'(bank), check, two_bits, 1'b1};
-endfunction
-
-task automatic expect_register(logic [11:0] addr, logic [31:0] value, string what);
-  logic [31:0] data;
-  apb_read(addr, data);
-  expect_true(data == value, $sformatf("%s: register 0x%03h reads %08h, expected %08h", what, addr,
-                                       data, value));
-endtask
-
-// a miss of the line is the next data write of its bank, so the fill takes the flip
-task automatic fill_with_flip(int core, line_addr_t line, logic [31:0] inject, int word);
-  int t;
-  apb_write(RegEccInject, inject);
-  expect_register(RegEccInject, inject, "ECC_INJECT armed");
-  t = l1[core].load(line, word);
-  wait_op(core, t);
-  expect_load(core, t, model.get(line).data[word*64+:64], 0, "fill that took the flip");
-  expect_register(RegEccInject, inject & ~32'h1, "ECC_INJECT after the flip was written");
-  expect_true(l1[core].drop(line, 2), "ecc_inject: Evict not started");
-  wait_line_free(core, line);
-endtask
-
-// reads the line from the L2 at a core that does not hold it
-task automatic read_line_back(int core, line_addr_t line, int word, bit poison, string what);
-  int t = l1[core].load(line, word);
-  wait_op(core, t);
-  expect_load(core, t, model.get(line).data[word*64+:64], poison, what);
-  expect_true(l1[core].drop(line, 2), $sformatf("%s: Evict not started", what));
-  wait_line_free(core, line);
-endtask
-
 task automatic test_ecc_inject();
   int cases = 0;
   int scrubbed = 0;
