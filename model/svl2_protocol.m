@@ -28,6 +28,7 @@ const
   RspSlots: 1;
   SnpSlots: 1;
   IoEnable: false;
+  ReadUniqueEnable: true;
   CleanUniqueEnable: true;
   EvictEnable: true;
   DropEnable: true;
@@ -1281,7 +1282,7 @@ ruleset c: core_t; l: line_t do
 
   ruleset unique: boolean do
     rule "l1 read"
-      !l1[c][l].busy & l1[c][l].state = I & read_ok(c)
+      !l1[c][l].busy & l1[c][l].state = I & read_ok(c) & (ReadUniqueEnable | !unique)
     ==>
     begin
       l1[c][l].busy := true;
