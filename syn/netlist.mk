@@ -5,6 +5,7 @@ NETLIST_DIR = $(BUILD)/netlist
 NETLIST_RESULTS = $(SYN_WORK)/results/asap7/svl2_top/pnr
 NETLIST_FILE = $(NETLIST_RESULTS)/1_2_yosys.v
 NETLIST_STAT = $(SYN_WORK)/reports/asap7/svl2_top/pnr/synth_stat.txt
+NETLIST_GATES = $(NETLIST_DIR)/svl2_top_gates.v
 NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_MACROS = $(wildcard rtl/asap7/*.sv)
 NETLIST_TEST ?= +test=smoke
@@ -14,7 +15,8 @@ NETLIST_SEED ?= 1
 NETLIST_BUILD_SECONDS ?= 7200
 NETLIST_RUN_SECONDS ?= 3600
 
-# the platform's cell models, read where they lie; dff.v repeats three flops of the SEQ models
+# the platform's cell models for Icarus, read where they lie; dff.v repeats three flops of the
+# SEQ models
 netlist_cells = $$(ls $(NETLIST_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(NETLIST_CELL_DIR)/empty.v
 
 # widths of the netlist ports that the X start bench drives, from their declarations
@@ -26,11 +28,11 @@ for port in core_req_valid_i core_req_i core_snprsp_i core_ack_i m_axi_arid_o; d
 done
 
 NETLIST_VERILATOR_FLAGS = --cc --exe --main --timing --assert --timescale 1ns/1ps \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --top-module svl2_tb_top -DSVL2_CFG=CfgPnr -DSVL2_TB_NETLIST \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 -j $(JOBS)
 
-.PHONY: netlist-check netlist-synth netlist-test netlist-xstart
+.PHONY: netlist-check netlist-synth netlist-gates netlist-test netlist-xstart
 
 # the X start runs first because it is short, and both run even when the first fails
 netlist-check: netlist-synth
@@ -51,12 +53,26 @@ netlist-synth:
 	test -n "$$cells" || { echo "netlist-synth: no cell count in $(NETLIST_STAT)"; exit 1; }; \
 	echo "netlist-synth: $$cells cells in $(NETLIST_FILE)"
 
-netlist-test: netlist-synth
+# the standard cells as gates from their Liberty functions, the macros kept for their models
+$(NETLIST_GATES): $(NETLIST_FILE) dv/netlist/svl2_netlist_gates.tcl
+	@mkdir -p $(NETLIST_DIR)
+	@start=$$(date +%s); \
+	SVL2_LIBS="$(call syn_libs,pnr,WC)" SVL2_NETLIST=$(NETLIST_FILE) SVL2_GATES=$@.tmp \
+	  timeout $(NETLIST_BUILD_SECONDS) $(YOSYS) -q -l $(NETLIST_DIR)/gates.log \
+	  -c dv/netlist/svl2_netlist_gates.tcl > /dev/null 2>&1 || \
+	  { rm -f $@.tmp; tail -20 $(NETLIST_DIR)/gates.log; echo "netlist-gates: FAIL"; exit 1; }; \
+	mv $@.tmp $@; \
+	echo "netlist-gates: $@ written in $$(( $$(date +%s) - start )) s"
+
+netlist-gates: netlist-synth
+	@$(MAKE) --no-print-directory $(NETLIST_GATES)
+
+netlist-test: netlist-gates
 	@mkdir -p $(NETLIST_DIR)/test
 	@start=$$(date +%s); \
 	timeout $(NETLIST_BUILD_SECONDS) $(VERILATOR) $(NETLIST_VERILATOR_FLAGS) \
 	  --Mdir $(NETLIST_DIR)/test --prefix Vsvl2_tb_top -o Vsvl2_tb rtl/svl2_pkg.sv rtl/svl2_io_pkg.sv +incdir+dv/tb \
-	  dv/tb/svl2_tb_pkg.sv dv/tb/svl2_tb_top.sv $(NETLIST_FILE) $(NETLIST_MACROS) $(netlist_cells) \
+	  dv/tb/svl2_tb_pkg.sv dv/tb/svl2_tb_top.sv $(NETLIST_GATES) $(NETLIST_MACROS) \
 	  > $(NETLIST_DIR)/test_build.log 2>&1 && \
 	$(PYTHON) -c 'import sys; sys.path.insert(0, "dv"); import run_tests, pathlib; \
 	  run_tests.initial_rules(pathlib.Path(sys.argv[1]), "Vsvl2_tb_top")' $(NETLIST_DIR)/test && \
