@@ -1004,98 +1004,121 @@ writes nor for victims owed a buffer.
 
 .. list-table:: Model runs (``make model``, two threads)
    :header-rows: 1
-   :widths: 24 30 12 8 26
+   :widths: 22 32 11 7 7 21
 
    * - Run
      - Size and features
      - States
-     - Time
+     - Wall
+     - CPU
      - Left out
    * - ``svl2_protocol_clean_unique``
      - Two cores, ReadShared, ReadUnique, CleanUnique, stores and WriteBack
      - 974,536
-     - 34 s
+     - 126 s
+     - 53 s
      - Evict and silent drops
    * - ``svl2_protocol_evict``
      - Two cores, as above with Evict in place of CleanUnique
      - 1,058,917
+     - 138 s
      - 62 s
      - CleanUnique and silent drops
    * - ``svl2_protocol_drop``
      - Two cores, as above with silent drops of clean lines in place of CleanUnique
      - 930,991
-     - 42 s
+     - 101 s
+     - 51 s
      - CleanUnique and Evict
    * - ``svl2_protocol_clean_unique_evict``
-     - Two cores with CleanUnique and Evict together
-     - 2,408,125
-     - 975 s (156 s CPU)
-     - Silent drops
+     - Two cores with ReadShared, CleanUnique, Evict, stores and WriteBack
+     - 818,786
+     - 102 s
+     - 45 s
+     - ReadUnique and silent drops
    * - ``svl2_protocol_io``
      - One core with every request, and the io bridge with reads, full-line and partial writes
      - 946,972
-     - 40 s
+     - 130 s
+     - 42 s
      - Snoops between two cores
    * - ``svl2_protocol_cmo``
      - One core with every request, and CLEAN, INV and CLEAN_INV by address and by set and way
      - 248,407
-     - 12 s
+     - 29 s
+     - 10 s
      - Snoops between two cores
    * - ``svl2_protocol_cmo_cores``
-     - Three cores with every request and the maintenance operations of ``svl2_protocol_cmo``,
-       on one line
-     - 1,130,057
-     - 72 s
-     - Victims, pinned ways, and a core's second transaction
+     - Three cores with every request, and CLEAN, INV and CLEAN_INV by address, on one line
+     - 883,655
+     - 98 s
+     - 44 s
+     - Victims, pinned ways, a core's second transaction, and steps by set and way
    * - ``svl2_protocol_cmo_io``
-     - One core and the io bridge with every request, and the maintenance operations, on one
-       line
+     - One core and the io bridge with every request, and the maintenance operations, on one line
      - 55,685
-     - 15 s (2 s CPU)
-     - As ``svl2_protocol_cmo_cores``, and snoops between two cores
+     - 6 s
+     - 2 s
+     - Victims, pinned ways, a core's second transaction, and snoops between two cores
    * - ``svl2_pipe``
      - Two cores, two MSHRs, one wait entry, one line per set
      - 329,072
-     - 43 s
+     - 80 s
+     - 36 s
      - Victims and pinned ways
    * - ``svl2_pipe_mshr1``
      - As ``svl2_pipe`` with one MSHR
      - 187,420
-     - 13 s
+     - 36 s
+     - 17 s
      - Victims and pinned ways
    * - ``svl2_pipe_wait2``
      - As ``svl2_pipe`` with two wait entries
      - 322,662
-     - 35 s
+     - 81 s
+     - 41 s
      - Victims and pinned ways
    * - ``svl2_pipe_victim``
      - One core, three lines with two sharing set 0
      - 40,838
-     - 4 s
+     - 8 s
+     - 5 s
      - Snoops between two cores
 
-The times were measured with the machine shared by other jobs, at a load of 15 to 19 on eight
-cores, except those of ``svl2_protocol_clean_unique_evict`` and ``svl2_protocol_cmo_io``. These
-two were measured at a load of 45 to 50, where ``svl2_protocol_clean_unique`` took 217 s, and the
-CPU time in parentheses is the sum over both threads. The two-core run with CleanUnique, Evict
-and silent drops together reached 4,556,692 states and took 177 s to 244 s at the lower load, so
-it is not run. Its place is taken by the run with CleanUnique and Evict, which has about half the
-states, and silent drops are checked on their own by ``svl2_protocol_drop``. The maintenance run
-with the io bridge had two cores, reached 3,505,224 states and took 126 s and 203 s, so it is cut
-to one core. A version with two cores and maintenance by address only passed 1.2 million states in
-238 s at the higher load without finishing, so it is not run either.
+Each run was measured alone with ``make model-run-<run>`` on a machine shared with other builds
+and tests, at a load of 21 to 35 on eight cores. The CPU time is the sum over both threads. The
+wall time grows with the load much faster than the CPU time, so a run that needs clearly more
+than 60 s of CPU is cut down. ``svl2_protocol_clean_unique`` took 53 s to 60 s of CPU and
+``svl2_protocol_evict`` 57 s to 65 s in three runs each, and both are kept whole, so at a load
+of 45 they can pass 200 s (``svl2_protocol_clean_unique`` took 217 s at a load of 45 to 50).
+``svl2_protocol_clean_unique_evict`` with ReadUnique as well reached 2,408,125 states and took
+124 s of CPU (219 s wall), and it had taken 975 s wall at a load of about 45. It now leaves out
+ReadUnique, so ownership is taken by CleanUnique or by a ReadShared that finds no other holder.
+A ReadUnique still meets CleanUnique in ``svl2_protocol_clean_unique`` and Evict in
+``svl2_protocol_evict``, but no run has ReadUnique, CleanUnique and Evict together.
+``svl2_protocol_cmo_cores`` with steps by set and way as well reached 1,130,057 states and took
+59 s and 66 s of CPU in two runs (146 s and 190 s wall), so its steps are by address only. With
+one line and one way, a step by set and way differs from one by address only in ending at once
+when the way is empty, and steps by set and way are checked with one core in
+``svl2_protocol_cmo`` and ``svl2_protocol_cmo_io``.
 
-The maintenance runs are cut in three ways. ``svl2_protocol_cmo`` keeps two lines, so a step meets
-victims, pinned ways and write-backs of the other line, but its one core has no other core to
-snoop. ``svl2_protocol_cmo_cores`` has one line, so a step meets the snoops, WriteBacks, Evicts
-and CleanUniques of three cores, but no miss evicts a line, and a core never has a second
-transaction open. ``svl2_protocol_cmo_io`` has one line and one core, so a step meets io reads and
-io writes and the snoops that they and the step send to that core, but never two cores at once.
-Covers that need a victim, a second transaction or a second core are met by construction in these
-runs. Two cores with two
-lines and maintenance passed 10 million states in ten minutes without finishing, and one core with
-two lines, the io bridge and maintenance passed 10 million states in seven minutes, so neither is
-run.
+The two-core run with CleanUnique, Evict and silent drops together reached 4,556,692 states and
+took 177 s to 244 s at a load of 15 to 19, so it is not run, and silent drops are checked on
+their own by ``svl2_protocol_drop``. The maintenance run with the io bridge had two cores,
+reached 3,505,224 states and took 126 s and 203 s, so it is cut to one core. A version with two
+cores and maintenance by address only passed 1.2 million states in 238 s at a load of 45 to 50
+without finishing, so it is not run either.
+
+The maintenance runs are cut in three ways. ``svl2_protocol_cmo`` keeps two lines, so a step
+meets victims, pinned ways and write-backs of the other line, but its one core has no other core
+to snoop. ``svl2_protocol_cmo_cores`` has one line and steps by address only, so a step meets
+the snoops, WriteBacks, Evicts and CleanUniques of three cores, but no miss evicts a line, and a
+core never has a second transaction open. ``svl2_protocol_cmo_io`` has one line and one core, so
+a step meets io reads and io writes and the snoops that they and the step send to that core, but
+never two cores at once. Covers that need a victim, a second transaction or a second core are
+met by construction in these runs. Two cores with two lines and maintenance passed 10 million
+states in ten minutes without finishing, and one core with two lines, the io bridge and
+maintenance passed 10 million states in seven minutes, so neither is run.
 
 Every protocol run leaves out what one bank with one way and one MSHR cannot show. No two
 transactions hold locks at once, every miss evicts the other line, and the victim is never chosen

@@ -6,18 +6,34 @@ simulations by ``make netlist-check``. The netlist is the flow's synthesis resul
 ``1_2_yosys.v`` under ``build/syn/orfs/results/asap7/svl2_top/pnr``, the same file that
 ``make synth SYN_BUILD=pnr`` times, and it is never committed. The target first calls the flow's
 own rule for that file, which synthesizes again only when a source is newer than the netlist.
-It then runs an X start of the netlist in Icarus and the smoke test on the netlist in Verilator.
-Both run even when the first fails, and the target fails when either does. A missing netlist,
-cell report, simulator or cell model, a build error, a crash or a log without its pass line is a
-failure, and so is a build that runs past ``NETLIST_BUILD_SECONDS`` (7,200 s) or a run past
+It then runs an X start of the netlist in Icarus, and the smoke test in Verilator on the same
+netlist converted to generic gates. Both run even when the first fails, and the target fails
+when either does. A missing netlist, cell report, Liberty file, simulator or cell model, a failed
+conversion, a build error, a crash or a log without its pass line is a failure, and so is a
+conversion or build that runs past ``NETLIST_BUILD_SECONDS`` (7,200 s) or a run past
 ``NETLIST_RUN_SECONDS`` (3,600 s).
 
 Simulation models
 -----------------
 
-The standard cells are simulated with the platform's models, ``*_RVT_*.v`` and ``empty.v`` of
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they lie. ``dff.v`` of the same folder
-is not read, because it repeats three flops of the sequential models without their UDP tables.
+In the X start the standard cells are simulated with the platform's models, ``*_RVT_*.v`` and
+``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they lie. ``dff.v`` of
+the same folder is not read, because it repeats three flops of the sequential models without
+their UDP tables.
+
+The top-level test does not read the cell models, because Verilator 5.052 had not finished
+elaborating the netlist with them after 80 minutes. ``dv/netlist/svl2_netlist_gates.tcl`` has
+Yosys read the Liberty files of the slow corner that synthesis used, the standard cell libraries
+without ``-lib``, so that each cell becomes the logic function and the flop that its Liberty
+entry states. The netlist is then flattened and written again as one module of simple
+assignments and flops, ``build/netlist/svl2_top_gates.v``, with the macros kept as instances of
+the models below. That file is a build product and is never committed. The script fails on a
+cell that has no function in the Liberty files, on an undriven or multiply driven net, and on any
+cell other than a gate, a flop or a macro left after the conversion.
+
+The gate functions come from the Liberty files, not from the cells' Verilog models. The
+top-level test therefore checks synthesis and technology mapping of the logic, but not the
+cells' own simulation models, which only the X start uses.
 
 The macros are simulated with the models of ``rtl/asap7``. Their port names, directions and bus
 widths were compared with the Liberty (``lib/NLDM``) and LEF views of each platform macro and
@@ -54,8 +70,9 @@ Top-level test on the netlist
 -----------------------------
 
 Verilator builds the top-level testbench ``dv/tb/svl2_tb_top.sv`` with ``-DSVL2_CFG=CfgPnr``
-and ``-DSVL2_TB_NETLIST`` on the netlist, the macro models and the cell models, and runs the
-smoke test with seed 1 (``NETLIST_TEST`` and ``NETLIST_SEED`` select another test and seed).
+and ``-DSVL2_TB_NETLIST`` on the gate netlist and the macro models, and runs the smoke test with
+seed 1 (``NETLIST_TEST`` and ``NETLIST_SEED`` select another test and seed). The testbench's
+package does not compile in Icarus, so this test runs in Verilator only.
 The smoke test compares the data of every load with the reference model, moves lines between
 the L1 models through sharing, ownership changes and WriteBack, runs 3,000 cycles of random
 traffic, and then reads the footprint back and compares the counters. Verilator has no X, so
@@ -124,10 +141,10 @@ The check fails on the first unknown or high-impedance bit of any of them.
 Results
 -------
 
-The netlist was synthesized from this tree with ``make synth SYN_BUILD=pnr JOBS=2`` on a machine
-shared with other builds (load average 30 to 50 on eight cores). The X start was run with
-``make netlist-xstart`` and the top-level test with ``make netlist-test``, the two steps of
-``make netlist-check``.
+The netlist was synthesized from this tree with ``make synth SYN_BUILD=pnr JOBS=2``, and the
+two steps of ``make netlist-check`` were run as ``make netlist-xstart`` and
+``make netlist-test``, on a machine shared with other builds and tests (load average 21 to 35
+on eight cores).
 
 .. list-table:: Netlist check results
    :header-rows: 1
@@ -137,22 +154,28 @@ shared with other builds (load average 30 to 50 on eight cores). The X start was
      - Result
      - Time
    * - Synthesis of the pnr build
-     - 241,087 cells, of which 34 are macros (24 ``fakeram7_256x256``, 10
-       ``fakeregfile_128x64``), 5,945 flops with asynchronous reset and 31,696 without
-     - 2,371 s
+     - 239,127 cells, of which 34 are macros (24 ``fakeram7_256x256``, 10
+       ``fakeregfile_128x64``), 6,105 flops with asynchronous reset and 36,114 without
+     - 3,212 s
+   * - Conversion to gates
+     - 494,140 cells: 228,006 AND, 124,043 OR, 93,733 NOT and 6,105 AND-NOT gates, the
+       42,219 flops and the 34 macros
+     - 684 s (122 s of CPU)
    * - X start in Icarus
      - Pass. 31 of the 38 control output bits are unknown before reset, and none is unknown
-       or high in reset or in the 600 cycles after it. STATUS.INIT_DONE reads 1 129 cycles
-       after the release, ID reads 0x5356_4C32, and each core receives 2 REQ read, 1 REQ
-       write, 1 SNPRSP and 2 ACK credits, the counts of CfgPnr.
-     - Build 57 to 123 s, run 270 to 368 s
+       or high in reset or in the 600 cycles after it (11,533 checks). STATUS.INIT_DONE reads
+       1 132 cycles after the release, ID reads 0x5356_4C32, and each core receives 2 REQ
+       read, 1 REQ write, 1 SNPRSP and 2 ACK credits, the counts of CfgPnr.
+     - Build 79 s, run 239 s
    * - Smoke test on the netlist in Verilator
-     - Not finished. Verilator 5.052 was still elaborating the netlist with the platform's
-       cell models when it was stopped after 80 minutes (53 minutes of CPU), so no C++ was
-       compiled and the test did not run. About 40 minutes of CPU went to one pass before the
-       memory in use rose from 2.6 GB to 6.1 GB.
-     - More than 4,800 s, stopped
+     - Pass in 4,369 cycles with no error. Every load matched the reference model (346
+       loads, 207 stores, 460 grants, 388 retries, 291 memory reads, 149 memory writes), and
+       the footprint read back and the counters agreed.
+     - Build 2,434 s (Verilator 955 s, C++ 1,513 s with the testbench's objects in the
+       compiler cache), run 2 s
 
-With the output of the ``u_mem.live_q`` flop forced to X for 30 ns after reset, the X start
-fails as it should, on BREADY, RREADY and PREADY. The same smoke test on the RTL at CfgPnr passes in 4,301
-cycles.
+Before the conversion, Verilator 5.052 was still elaborating the netlist with the platform's
+cell models when it was stopped after 80 minutes (53 minutes of CPU), so that build never
+reached C++. With the output of the ``u_mem.live_q`` flop forced to X for 30 ns after reset, the
+X start failed as it should on an earlier netlist, on BREADY, RREADY and PREADY. No fault has
+been planted in the gate netlist to show the smoke test failing on it.
