@@ -177,5 +177,7 @@ on eight cores).
 Before the conversion, Verilator 5.052 was still elaborating the netlist with the platform's
 cell models when it was stopped after 80 minutes (53 minutes of CPU), so that build never
 reached C++. With the output of the ``u_mem.live_q`` flop forced to X for 30 ns after reset, the
-X start failed as it should on an earlier netlist, on BREADY, RREADY and PREADY. No fault has
-been planted in the gate netlist to show the smoke test failing on it.
+X start failed as it should on an earlier netlist, on BREADY, RREADY and PREADY. The same smoke
+test on the RTL at CfgPnr, built with Verilator from this tree, also passes in 4,369 cycles,
+with every count that the testbench prints equal to the netlist run. No fault has been planted
+in the gate netlist to show the smoke test failing on it.
