@@ -45,6 +45,22 @@ def read_list(path):
     return tests
 
 
+def parse_seeds(text):
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.strip().partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            sys.exit(f"--seeds: expected numbers and ranges such as 1-20,57, got {part!r}")
+        seeds.extend(range(int(first), int(last or first) + 1))
+    return seeds
+
+
+def with_seeds(tests, seeds):
+    """One run of each row per seed, in place of the row's own seed."""
+    return [{**test, "name": f"{test['name']}@{seed}", "seed": seed}
+            for test in tests for seed in seeds]
+
+
 # the opening line of a function of the generated C++
 DEFINITION = re.compile(r"^[A-Za-z].*\{$", re.M)
 INITIAL_OPT = "-O0"
@@ -138,6 +154,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, help="compile jobs per build, by default --jobs")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--plusargs", default="", help="added to every run")
+    parser.add_argument("--seeds",
+                        help="run each selected row once per seed instead of its own, as 1-20,57")
     parser.add_argument("--variant", default="cpu", choices=["cpu", "io"])
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage, one data file per test")
@@ -156,6 +174,8 @@ def main():
         rtl_list = REPO / rtl_list
 
     tests = [t for t in read_list(test_list) if re.search(args.filter, t["name"])]
+    if args.seeds:
+        tests = with_seeds(tests, parse_seeds(args.seeds))
     if not tests:
         print(f"no test of {test_list} matches {args.filter!r}")
         print("0 passed, 1 failed")
