@@ -6,6 +6,7 @@ class svl2_tb_io_write;
   line_data_t data;
   bit grants_seen;
   bit droppable;
+  logic [LineBytes-1:0] pinned[MaxCores];
 endclass
 
 class svl2_tb_io_version;
@@ -30,6 +31,12 @@ endclass
 // shows the written bytes, or at the B response, whichever comes first. Visits of one line from
 // one ID are applied in AW and beat order. Each line visit of an io read may return any value
 // that the line held between its AR handshake and the beat that returns the visit's last byte.
+//
+// A core store to a line with a pending write pins the stored bytes for that write until the
+// core's copy is invalidated or written back. While they are pinned the write cannot land after
+// the store, since it would have to recall the line from that core first, so when it is applied
+// the store keeps those bytes. This matters where the write's bytes fell into poisoned words,
+// which no grant can show.
 class svl2_tb_io_ref;
   svl2_tb_ref model;
   part_id_t part;
@@ -73,8 +80,10 @@ class svl2_tb_io_ref;
   endfunction
 
   function void apply(svl2_tb_io_write w, ref line_data_t data, ref line_poison_t poison);
+    logic [LineBytes-1:0] pinned = '0;
+    for (int c = 0; c < MaxCores; c++) pinned |= w.pinned[c];
     for (int b = 0; b < LineBytes; b++) begin
-      if (w.mask[b]) data[b*8+:8] = w.data[b*8+:8];
+      if (w.mask[b] && !pinned[b]) data[b*8+:8] = w.data[b*8+:8];
     end
     for (int k = 0; k < WordsPerLine; k++) begin
       if (w.mask[k*8+:8] == 8'hff) poison[k] = 1'b0;
@@ -90,6 +99,7 @@ class svl2_tb_io_ref;
     w.line = line;
     w.mask = mask;
     w.data = data;
+    for (int c = 0; c < MaxCores; c++) w.pinned[c] = '0;
     writes[line].push_back(w);
     for (int c = 0; c < model.cores; c++) begin
       if (model.get(line).state[c] == L1_M) model.count("io_write_meets_modified");
@@ -105,6 +115,16 @@ class svl2_tb_io_ref;
     if (!write_pending(line)) return;
     foreach (writes[line][i]) writes[line][i].droppable = 1;
     model.trace(line, "fill during an INV, pending io writes may have been dropped");
+  endfunction
+
+  function void core_store(int core, line_addr_t line, logic [LineBytes-1:0] bytes);
+    if (!write_pending(line)) return;
+    foreach (writes[line][i]) writes[line][i].pinned[core] |= bytes & writes[line][i].mask;
+  endfunction
+
+  function void core_leaves(int core, line_addr_t line);
+    if (!write_pending(line)) return;
+    foreach (writes[line][i]) writes[line][i].pinned[core] = '0;
   endfunction
 
   function bit write_pending(line_addr_t line);
@@ -162,38 +182,29 @@ class svl2_tb_io_ref;
   function void resolve(line_addr_t line, line_data_t data, line_poison_t poison, bit grant);
     svl2_tb_line rec;
     line_data_t want_data[$];
-    line_poison_t want_poison[$];
     if (!write_pending(line)) return;
     rec = model.get(line);
     if (grant) foreach (writes[line][i]) writes[line][i].grants_seen = 1;
 
-    // a line whose failed write-back was not recorded is adopted from the grant, so pending
-    // writes whose bytes the grant already shows have landed and are dropped unapplied
+    // a line whose failed write-back was not recorded is adopted from the grant or the memory
+    // write, so pending writes whose bytes it already shows have landed and are dropped unapplied
     if (rec.unknown) begin
-      if (grant) absorb(line, data, poison);
+      absorb(line, data, poison);
       return;
     end
-    want_data.push_back(rec.data);
-    want_poison.push_back(rec.poison);
+
+    // Writes that a fill during an INV may have dropped can also have landed and gone with the
+    // line, so the oldest of them may be missing from what the line shows.
+    for (int first = 0; first < writes[line].size(); first++) begin
+      if (first > 0 && !writes[line][first-1].droppable) break;
+      if (shows_from(line, first, data, poison, grant, want_data)) return;
+    end
+    want_data = {rec.data};
     foreach (writes[line][i]) begin
-      line_data_t next_data = want_data[i];
-      line_poison_t next_poison = want_poison[i];
+      line_data_t next_data = want_data[want_data.size()-1];
+      line_poison_t next_poison = rec.poison;
       apply(writes[line][i], next_data, next_poison);
       want_data.push_back(next_data);
-      want_poison.push_back(next_poison);
-    end
-
-    // The most writes first, so that a line poisoned before the writes cannot hide them. A
-    // trailing write with no strobes in the line is left to its B response, because nothing
-    // shows whether the bridge has sent it, and until then it may still snoop the line.
-    for (int n = writes[line].size(); n > 0; n--) begin
-      if (line_matches(data, poison, want_data[n], want_poison[n], grant) &&
-          shows_writes(want_data[n], want_poison[n], rec, grant)) begin
-        int shown = n;
-        while (shown > 0 && writes[line][shown-1].mask == '0) shown--;
-        if (shown > 0) commit(line, shown, grant ? "a grant" : "a memory write");
-        return;
-      end
     end
     if (line_matches(data, poison, rec.data, rec.poison, grant)) begin
       model.trace(line, $sformatf("%s shows none of %0d pending io writes",
@@ -212,9 +223,52 @@ class svl2_tb_io_ref;
     end
   endfunction
 
+  // A write is taken in only where the line shows it. A word that the write covers whole would
+  // be clean, and a write whose bytes all fall into poisoned words is left pending.
+  // The most writes first, so that a line poisoned before the writes cannot hide them. A
+  // trailing write with no strobes in the line is left to its B response, because nothing shows
+  // whether the bridge has sent it, and until then it may still snoop the line.
+  function bit shows_from(line_addr_t line, int first, line_data_t data, line_poison_t poison,
+                          bit grant, ref line_data_t want_data[$]);
+    svl2_tb_line rec = model.get(line);
+    line_poison_t want_poison[$];
+    want_data.delete();
+    want_data.push_back(rec.data);
+    want_poison.push_back(rec.poison);
+    for (int i = first; i < writes[line].size(); i++) begin
+      line_data_t next_data = want_data[want_data.size()-1];
+      line_poison_t next_poison = want_poison[want_poison.size()-1];
+      apply(writes[line][i], next_data, next_poison);
+      want_data.push_back(next_data);
+      want_poison.push_back(next_poison);
+    end
+    for (int n = writes[line].size(); n > first; n--) begin
+      if (line_matches(data, poison, want_data[n-first], want_poison[n-first], grant) &&
+          shows_writes(want_data[n-first], want_poison[n-first], rec, grant)) begin
+        int shown = n;
+        while (shown > first && writes[line][shown-1].mask == '0) shown--;
+        if (shown == first) return 0;
+        for (int i = 0; i < first; i++) begin
+          svl2_tb_io_write w = writes[line].pop_front();
+          model.count("io_writes_dropped_by_inv");
+          model.trace(line, $sformatf("io write %0d landed and was dropped by an INV", w.burst));
+        end
+        commit(line, shown - first, grant ? "a grant" : "a memory write");
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function void absorb(line_addr_t line, line_data_t data, line_poison_t poison);
     while (write_pending(line)) begin
       svl2_tb_io_write w = writes[line][0];
+      bit shown = 0;
+      for (int k = 0; k < WordsPerLine; k++) begin
+        if (w.mask[k*8+:8] == 8'hff && poison[k]) return;
+        if (w.mask[k*8+:8] != '0 && !poison[k]) shown = 1;
+      end
+      if (!shown) return;
       for (int b = 0; b < LineBytes; b++) begin
         if (w.mask[b] && !poison[b/8] && data[b*8+:8] !== w.data[b*8+:8]) return;
       end

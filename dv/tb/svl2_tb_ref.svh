@@ -273,6 +273,7 @@ class svl2_tb_ref;
     rec.data[word*64+:64] = merge_word(rec.data[word*64+:64], value, mask);
     if (mask == FullWordMask) rec.poison[word] = 1'b0;
     if (cmo != null) cmo.on_store(line, old_data, rec.data);
+    if (io != null) io.core_store(core, line, LineBytes'(mask) << (word * 8));
   endfunction
 
   function void set_state(int core, line_addr_t line, l1_state_e state);
@@ -428,6 +429,7 @@ class svl2_tb_ref;
     trace(line, $sformatf("core %0d answers %s", core, final_state.name()));
     rec.exclusive[core] = 0;
     if (final_state == FINAL_I) begin
+      if (io != null) io.core_leaves(core, line);
       rec.state[core] = L1_I;
       if (rec.presence[core] != PRES_LEAVING) begin
         rec.presence[core] = PRES_ABSENT;
@@ -441,6 +443,7 @@ class svl2_tb_ref;
   function void on_write_request(int core, line_addr_t line);
     svl2_tb_line rec = get(line);
     trace(line, $sformatf("core %0d writes back or evicts, poison %02h", core, rec.poison));
+    if (io != null) io.core_leaves(core, line);
     rec.state[core] = L1_I;
     if (rec.presence[core] == PRES_ABSENT) begin
       fail($sformatf("write request %s without a copy", where(core, line)));
@@ -611,8 +614,10 @@ class svl2_tb_ref;
         end
       end
     end else begin
-      // a line whose failure went unrecorded shows its L2 copy here for the first time
-      if (rec.unknown && cmo != null && cmo.adopt_enable) begin
+      // A line whose failure went unrecorded shows its L2 copy here for the first time. A CLEAN
+      // under traffic may write an older copy, so there it is taken only in the tests that
+      // read such lines back.
+      if (rec.unknown && (stays ? cmo.adopt_enable : 1'b1)) begin
         rec.data = data;
         rec.poison = '0;
         count("unknown_adopted_from_write");
