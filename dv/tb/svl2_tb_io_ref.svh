@@ -6,6 +6,8 @@ class svl2_tb_io_write;
   line_data_t data;
   bit grants_seen;
   bit droppable;
+  bit after_b;
+  logic [LineBytes-1:0] stored;
   logic [LineBytes-1:0] pinned[MaxCores];
 endclass
 
@@ -36,7 +38,9 @@ endclass
 // core's copy is invalidated or written back. While they are pinned the write cannot land after
 // the store, since it would have to recall the line from that core first, so when it is applied
 // the store keeps those bytes. This matters where the write's bytes fell into poisoned words,
-// which no grant can show.
+// which no grant can show. Bytes that a core stored and then gave up may have been written
+// before or after the store, so at the B response they stay pending, and the next grant or memory
+// write of the line shows which.
 class svl2_tb_io_ref;
   svl2_tb_ref model;
   part_id_t part;
@@ -99,6 +103,7 @@ class svl2_tb_io_ref;
     w.line = line;
     w.mask = mask;
     w.data = data;
+    w.stored = '0;
     for (int c = 0; c < MaxCores; c++) w.pinned[c] = '0;
     writes[line].push_back(w);
     for (int c = 0; c < model.cores; c++) begin
@@ -119,7 +124,10 @@ class svl2_tb_io_ref;
 
   function void core_store(int core, line_addr_t line, logic [LineBytes-1:0] bytes);
     if (!write_pending(line)) return;
-    foreach (writes[line][i]) writes[line][i].pinned[core] |= bytes & writes[line][i].mask;
+    foreach (writes[line][i]) begin
+      writes[line][i].pinned[core] |= bytes & writes[line][i].mask;
+      writes[line][i].stored |= bytes & writes[line][i].mask;
+    end
   endfunction
 
   function void core_leaves(int core, line_addr_t line);
@@ -143,8 +151,14 @@ class svl2_tb_io_ref;
   function void commit(line_addr_t line, int n, string how);
     svl2_tb_line rec = model.get(line);
     line_data_t old_data;
+    svl2_tb_io_write kept[$];
     for (int i = 0; i < n; i++) begin
       svl2_tb_io_write w = writes[line].pop_front();
+      if (w.after_b && how == "B") begin
+        kept.push_back(w);
+        continue;
+      end
+      if (how == "B") keep_open_bytes(w, kept);
       if (!w.grants_seen) begin
         for (int c = 0; c < model.cores; c++) begin
           if (rec.state[c] != L1_I) begin
@@ -155,6 +169,7 @@ class svl2_tb_io_ref;
       end
       old_data = rec.data;
       apply(w, rec.data, rec.poison);
+      foreach (kept[k]) if (kept[k].after_b && kept[k].burst != w.burst) kept[k].mask &= ~w.mask;
       if (model.cmo != null) model.cmo.on_store(line, old_data, rec.data);
       if (w.mask == '1) rec.unknown = 0;
       if (w.droppable) begin
@@ -165,7 +180,38 @@ class svl2_tb_io_ref;
       model.trace(line, $sformatf("io write %0d applied at %s, poison %02h", w.burst, how,
                                   rec.poison));
     end
+    // open bytes that a later write has covered are settled
+    for (int i = kept.size() - 1; i >= 0; i--) begin
+      if (kept[i].mask != '0) writes[line].push_front(kept[i]);
+      else drop_overwritten(kept[i]);
+    end
     if (writes[line].size() == 0) writes.delete(line);
+
+    // a grant may apply writes and then take a store in the same cycle, so open reads see both
+    poll();
+  endfunction
+
+  // bytes stored by a core that has since given up the line stay pending past the B response
+  function void keep_open_bytes(svl2_tb_io_write w, ref svl2_tb_io_write kept[$]);
+    svl2_tb_io_write rest;
+    logic [LineBytes-1:0] pinned = '0;
+    logic [LineBytes-1:0] open;
+    for (int c = 0; c < MaxCores; c++) pinned |= w.pinned[c];
+    open = w.mask & w.stored & ~pinned;
+    if (open == '0) return;
+    rest = new();
+    rest.burst = w.burst;
+    rest.line = w.line;
+    rest.mask = open;
+    rest.data = w.data;
+    rest.grants_seen = 1;
+    rest.after_b = 1;
+    rest.stored = '0;
+    for (int c = 0; c < MaxCores; c++) rest.pinned[c] = '0;
+    kept.push_back(rest);
+    w.pinned[0] |= open;
+    model.trace(w.line, $sformatf("io write %0d keeps bytes %016h open past its B response",
+                                  w.burst, open));
   endfunction
 
   function void write_done(svl2_tb_io_write w);
@@ -196,7 +242,7 @@ class svl2_tb_io_ref;
     // Writes that a fill during an INV may have dropped can also have landed and gone with the
     // line, so the oldest of them may be missing from what the line shows.
     for (int first = 0; first < writes[line].size(); first++) begin
-      if (first > 0 && !writes[line][first-1].droppable) break;
+      if (first > 0 && !(writes[line][first-1].droppable || writes[line][first-1].after_b)) break;
       if (shows_from(line, first, data, poison, grant, want_data)) return;
     end
     want_data = {rec.data};
@@ -209,6 +255,10 @@ class svl2_tb_io_ref;
     if (line_matches(data, poison, rec.data, rec.poison, grant)) begin
       model.trace(line, $sformatf("%s shows none of %0d pending io writes",
                                   grant ? "grant" : "memory write", writes[line].size()));
+      while (write_pending(line) && writes[line][0].after_b) begin
+        drop_overwritten(writes[line].pop_front());
+      end
+      if (!write_pending(line)) writes.delete(line);
       for (int w = 0; w < WordsPerLine; w++) begin
         model.trace(line, $sformatf("word %0d seen %016h, golden %016h, with io writes %016h", w,
                                     data[w*64+:64], rec.data[w*64+:64],
@@ -226,8 +276,9 @@ class svl2_tb_io_ref;
   // A write is taken in only where the line shows it. A word that the write covers whole would
   // be clean, and a write whose bytes all fall into poisoned words is left pending.
   // The most writes first, so that a line poisoned before the writes cannot hide them. A
-  // trailing write with no strobes in the line is left to its B response, because nothing shows
-  // whether the bridge has sent it, and until then it may still snoop the line.
+  // trailing write that changes nothing the line shows, such as one with no strobes in the line
+  // or one whose bytes all fall into poisoned words, is left pending, because nothing shows
+  // whether the bridge has sent it, and until then it may still snoop or fill the line.
   function bit shows_from(line_addr_t line, int first, line_data_t data, line_poison_t poison,
                           bit grant, ref line_data_t want_data[$]);
     svl2_tb_line rec = model.get(line);
@@ -246,18 +297,32 @@ class svl2_tb_io_ref;
       if (line_matches(data, poison, want_data[n-first], want_poison[n-first], grant) &&
           shows_writes(want_data[n-first], want_poison[n-first], rec, grant)) begin
         int shown = n;
-        while (shown > first && writes[line][shown-1].mask == '0) shown--;
+        while (shown > first && line_matches(want_data[shown-first], want_poison[shown-first],
+                                             want_data[shown-first-1],
+                                             want_poison[shown-first-1], 1)) begin
+          shown--;
+        end
         if (shown == first) return 0;
         for (int i = 0; i < first; i++) begin
           svl2_tb_io_write w = writes[line].pop_front();
-          model.count("io_writes_dropped_by_inv");
-          model.trace(line, $sformatf("io write %0d landed and was dropped by an INV", w.burst));
+          drop_overwritten(w);
         end
         commit(line, shown - first, grant ? "a grant" : "a memory write");
         return 1;
       end
     end
     return 0;
+  endfunction
+
+  function void drop_overwritten(svl2_tb_io_write w);
+    if (w.after_b) begin
+      model.count("io_write_bytes_overwritten_by_stores");
+      model.trace(w.line, $sformatf("io write %0d landed before the stores to its open bytes",
+                                    w.burst));
+    end else begin
+      model.count("io_writes_dropped_by_inv");
+      model.trace(w.line, $sformatf("io write %0d landed and was dropped by an INV", w.burst));
+    end
   endfunction
 
   function void absorb(line_addr_t line, line_data_t data, line_poison_t poison);
@@ -273,6 +338,7 @@ class svl2_tb_io_ref;
         if (w.mask[b] && !poison[b/8] && data[b*8+:8] !== w.data[b*8+:8]) return;
       end
       void'(writes[line].pop_front());
+      if (model.cmo != null) model.cmo.on_store(line, data, data);
       model.trace(line, $sformatf("io write %0d taken in with the adopted line", w.burst));
     end
     writes.delete(line);
