@@ -27,6 +27,47 @@ make hands it to every Verilator build with the tree as its base directory, so t
 the top-level builds and the planted faults share one cache, and a planted fault recompiles only
 the generated files whose text it changes.
 
+``python3 dv/run_tests.py --seeds 1011-1100`` runs every row that ``--filter`` selects once per
+seed, in place of the seed of its row, and names each run ``row@seed``. CI runs the rows with their
+own seeds, so a seed sweep adds no row to the lists.
+
+The random rows were swept on CfgSmall and CfgSmallIo with ``--jobs 2``. Every checker failure of the io
+rows was a gap of the reference model, each where the design kept to the Interface Specification:
+io writes whose bytes fell into poisoned words, stores into the bytes of a pending io write, io
+writes that an INV dropped with the line, and lines whose failed write-back was not recorded. The
+model was fixed and the failing runs were repeated on it. Four of those seeds are now rows of the
+io list. The io rows on seeds 1001 to 1040 ran before the fixes, and the runs that passed then were
+not repeated. The io_mix_small_2 runs that fail only on their reach count of
+``command_with_error`` show that its write error rate leaves some seeds without such a command,
+and they are not failures of the design or the model.
+
+.. list-table:: Seed sweep
+   :header-rows: 1
+
+   * - rows
+     - configuration
+     - seeds
+     - runs
+     - result
+   * - random_small_1 to 4, random_errors_small
+     - CfgSmall
+     - 1001 to 1100
+     - 500
+     - all pass (seeds 1001 to 1010 before the fixes)
+   * - io_random_small_1 to 4, io_mix_small_1 to 4, random_small_1, random_errors_small
+     - CfgSmallIo
+     - 1001 to 1040
+     - 400
+     - 20 failures on the model gaps, all passing on the fixed model (io_random_small_4 has the
+       arguments of io_random_small_3, so four of them are repeats), and 3 io_mix_small_2 runs
+       (seeds 1008, 1016 and 1022) that never reach a maintenance command with a write-back error
+   * - io_random_small_1 to 3, io_mix_small_1 to 4, random_small_1, random_errors_small
+     - CfgSmallIo
+     - 1041 to 1055
+     - 135
+     - 132 pass, and 3 io_mix_small_2 runs (seeds 1045, 1047 and 1055) that never reach a
+       maintenance command with a write-back error
+
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree in ``build/mutant_work`` and runs the row's test, which has to fail. A row is found by its text, and
 its line number only chooses among equal lines. A row that survives, runs past the time limit,
 no longer finds its text or does not build fails the run. A unit makefile prints a build FAIL
