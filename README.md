@@ -95,25 +95,24 @@ is described in doc/verification.rst.
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
 | aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.76 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
-| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 23 cycles (14 solo) | `make test`, isolation_pipelined_full |
+| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 26 cycles (14 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.06 cycles, 65,540 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.124 per cycle | `make test`, cmo_rate_full |
-| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.008% | `make test`, fairness_weighted_full |
-| the same with 24 misses in flight per core | within 5% of share | 0.005% | `make test`, fairness_weighted_deep_full |
-| memory lines per partition, equal weights | within 3% of share | 0.011% | `make test`, fairness_equal_full |
-| streaming dirty misses, four cores | 0.5 lines per cycle | 0.444 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.392 | `make test`, stream_retry_full |
-| miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 70 / 70 cycles | `make test`, stream_dirty_full |
-| the same in the stream with retries, from the granted request / from its first send | | 73 / 86 cycles, 349 / 657 cycles | `make test`, stream_retry_full |
+| memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.011% | `make test`, fairness_weighted_full |
+| the same with 24 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_deep_full |
+| memory lines per partition, equal weights | within 3% of share | 0.008% | `make test`, fairness_equal_full |
+| streaming dirty misses, four cores | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
+| streaming misses with retries | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
+| miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 71 / 71 cycles | `make test`, stream_dirty_full |
+| the same in the stream with retries, from the granted request / from its first send | | 74 / 86 cycles, 361 / 657 cycles | `make test`, stream_retry_full |
 | WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 39 cycles | `make test`, spinlock_small and spinlock_full |
-| full build, standard cells and macros | | 564,482 cells, 216 macros (374,624 and 240 with the MSHR line RAMs) | `make synth` |
-| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | -1,071.3 ps, 2,656 failing endpoints, on the tree before the data RAM pin flops | `make synth` |
-| data unit alone, full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 788.0 ps, no failing endpoint (-717.1 ps before the pin flops), 68,857 cells, 60 macros | `make synth SYN_TOP=svl2_data` |
-| register file alone, worst setup slack at 333 MHz | 0 ps or more | 330.8 ps (118.0 ps before), no path from PADDR to PRDATA | `make synth SYN_TOP=svl2_csr` |
-| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 241,087 cells, 34 macros, on the tree before the data RAM pin flops and the APB read flop | `make synth SYN_BUILD=pnr` |
-| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 84.6 ps, no failing endpoint, on an earlier tree | `make synth SYN_BUILD=pnr` |
-| control outputs of the pnr netlist started from X, reset and 600 cycles after it | every one known | every one known, INIT_DONE read 129 cycles after reset, on the netlist of the tree before the data RAM pin flops and the APB read flop | `make netlist-xstart` |
+| full build, standard cells and macros | | 447,308 cells, 240 macros | `make synth` |
+| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 245.1 ps, no failing endpoint (-1,071.3 ps before the RAM pin flops) | `make synth` |
+| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 239,127 cells, 34 macros | `make synth SYN_BUILD=pnr` |
+| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 178.1 ps, no failing endpoint | `make synth SYN_BUILD=pnr` |
+| control outputs of the pnr netlist started from X, reset and 600 cycles after it | every one known | every one known, INIT_DONE read 132 cycles after reset | `make netlist-xstart` |
+| smoke test on the pnr netlist, standard cells as gates from their Liberty functions | passes | passes in 4,369 cycles, as on the RTL | `make netlist-test` |
 | io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
 | io whole-line writes of resident lines | | 0.250 lines per cycle | `make test VARIANT=io`, io_throughput_full |
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
@@ -128,21 +127,20 @@ is described in doc/verification.rst.
 
 | item | reason |
 |---|---|
-| isolation_pipelined_full | partition 0's hit latency p99 is 23 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (14 solo). The test's stage printout puts the extra wait in the port queue (16 cycles at p99 from REQ to the offer at S1, 5 solo) and 3 cycles in S1 arbitration, while bank 1's S1 takes 716 MSHR passes and 531 credit passes of the streams and leaves core 0's offer waiting in 448 cycles. No write of cores 1 to 3 is taken ahead of core 0's reads. Earlier attempts gave 24 cycles (PORT_WEIGHT[0] = 8), 22 (with a port loss limit of 1) and, for an arbiter that takes a core's write or read in one weighted turn, no change; four response slots per core and bank brought it from 27 to 23. The remaining wait is S1's share between the port and the MSHR and credit passes of the streams |
-| stream_dirty_full | 0.444 lines per cycle against 0.5 after two attempts. Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 72 cycles at 50 cycles of memory latency. 0.5 needs a round trip of 64 cycles or less, which needs the fill beats forwarded to the response ahead of the install pass, and fill forwarding is not built (RAM pins and miss path, below) |
-| stream_retry_full | 0.392 lines per cycle against 0.5 after two attempts (0.375 with two response slots per core and bank). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. A request refused only for want of a free MSHR would have to wait in the wait pool instead of being answered RETRY, which is not built, and neither are the early credits of the revision (RAM pins and miss path, below) |
+| isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (14 solo). The test's stage printout puts the extra wait in the port queue (16 cycles at p99 from REQ to the offer, 3 solo) and 4 cycles at p99 from the offer to S1, and counts 1,433 cycles in which core 0's read head lost the port's pick to another core's read and 574 in which its pick was not taken by S1. It was 23 cycles before the S1 choice moved a cycle ahead of S1. Earlier attempts gave 24 cycles (PORT_WEIGHT[0] = 8), 22 (with a port loss limit of 1) and, for an arbiter that takes a core's write or read in one weighted turn, no change; four response slots per core and bank brought it from 27 to 23. The remaining wait is S1's share between the port and the MSHR and credit passes of the streams, and the port's weighted turn among the reads of four cores |
+| stream_dirty_full | 0.438 lines per cycle against 0.5 after two attempts (0.444 before the S1 choice moved a cycle ahead of S1, which gives every MSHR pass one more cycle from its offer to S2). Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 71 cycles at 50 cycles of memory latency. Fill forwarding, written twice and left out of this tree, gave 0.394 and 0.380: the MSHR keeps its lock until the install, so forwarding does not shorten the MSHR's life and only brings each core's next misses earlier, into a bank whose MSHRs are all busy (2,871 RETRYs against none) |
+| stream_retry_full | 0.381 lines per cycle against 0.5 after two attempts (0.392 before the S1 choice moved a cycle ahead of S1). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. Early credits that name a busy MSHR whose fill has arrived, written twice with the AR of a miss at allocation and left out of this tree, gave 0.400 with an MSHR life of 69 cycles at p50 (64 would carry 0.5), raised isolation_pipelined_full to 31 cycles and failed two io tests with memory errors |
 | io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
 | io replay data path | the replay of an io write that waited on a lock reads the line and strobes of its bridge slot from the bank's S2 into S3, through the port and a multiplexer over every slot. The path has not been synthesized and is a timing risk at 333 MHz |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
-| synthesis memory limit | the MSHR line data array (16 lines per bank, 8,320 bits) is in flops, because the io bridge's partial writes merge fill, snoop and old data into it byte by byte, so `make synth` of the full build needs `SYNTH_MEMORY_MAX_BITS=8320`. The line data in one RAM per beat with staging, as the Architecture Reference plans it, is not built (RAM pins and miss path, below) |
-| timing | `make synth` of the full build was last run on the tree before the data RAM pin flops and missed 333 MHz before placement by 1,071 ps, on the unbuffered nets from the S1 arbiter into the tag RAM read address (36 macros per bank) and from the S4 data command into the data RAM enables (60 macros). The data RAM now takes every pin from flops loaded at the edge into S4 from the S3 decision, and the APB read data comes from a flop, so the data unit and the register file meet 333 MHz on their own (figures above). The tag RAM read address is still driven by the S1 arbiter, so the full build still misses the clock on that net. The full build has not been synthesized on this tree |
-| RAM pins and miss path | of the revision in the Architecture Reference, this tree has the data RAM pin flops, the APB read flop with one wait state and the scrub check in S3. Not built yet: the S1 choice a cycle early with the tag RAM pins from flops, fill forwarding, the AR of a miss at allocation with a dirty victim, early credits that name an MSHR, the MSHR line data in RAM and the registered io replay path. A first version of each was written and left out of this tree, because a test that passes here then failed (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
+| timing | `make synth` of the full build meets 333 MHz before placement (figures above), and its worst path is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
+| RAM pins and miss path | of the revision in the Architecture Reference, this tree has the data and tag RAM pins from flops, the S1 choice a cycle ahead of S1 merged with the port's pick, the MSHR line data in one RAM per beat with staging, the APB read flop with one wait state and the scrub check in S3. Fill forwarding (R16, R18), the AR of a miss at allocation with a dirty victim (R21) and early credits that name an MSHR (R17) are not built. Each was written twice and left out of this tree, for the figures and failures given in the two stream rows (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
 | area of the pnr build | 241,087 cells, so a whole-block layout is out of reach. `make pnr` lays out the units one by one, and svl2_csr (on an earlier tree), svl2_tokens, svl2_quota, svl2_credit and svl2_snoop have been laid out clean. The first layout of svl2_mem stopped in clock tree synthesis: 3,255 endpoints fed from input ports missed hold by up to 123 ps at the fast corner, and hold repair reached its buffer limit after 5,776 buffers. The port's minimum input delay of 100 ps does not cover the unit's own clock insertion delay, so the SDC needs the clock latency of the flops outside the unit. The MSHR, tag pipe, data and port units have not been laid out |
-| netlist test | `make netlist-test` has not reached a verdict: Verilator 5.052 had not finished elaborating the 241,087-cell netlist with the platform's cell models after 80 minutes, and Icarus cannot read the testbench's package. `make netlist-check` therefore fails, while its X start (`make netlist-xstart`) passes |
+| netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
-| formal | `make formal` fails and runs outside CI, and its whole run was not measured. Five bank invariants (one transaction per line, directory consistency, write outcome, snoop after ACK, MSHR ceiling) and the write half of the grant bound are proved unbounded by k-induction, and were proved again on this tree. `single_writer_a`, `owner_recorded_a`, `inclusion_a` and `response_expected_a` are proved to depth 28 only, because their induction needs lemmas that tie each line's L1 state to the snoop answers, keep bits and grants in flight. The dirty victim write-back (step 29), the dataless CleanUnique grant (step 38) and the losing CleanUnique (not by step 43) lie beyond that depth, and each further step of the bank proof about doubles its run time. The read and credit halves of the N = 40 grant bound end with an induction counterexample, because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds. The bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. Nothing is proved above the bank, and the proofs include neither maintenance steps nor io requests. The bounded runs and the corner-case searches were not repeated on this tree |
-| protocol models | each run must finish within 200 s on a loaded machine. `svl2_protocol_all` is replaced by `svl2_protocol_clean_unique_evict` (CleanUnique and Evict without silent drops), which took 975 s of wall time and 156 s of CPU on a machine loaded to about 45, and `svl2_protocol_cmo_io` is cut to one core (15 s). The other runs were not measured again. The maintenance runs are cut to one core with two lines, or several cores on one line, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
+| formal | `make formal` fails and runs outside CI. On the formal build (2 cores, 2 sets, 2 ways, 2 MSHRs) all nine bank invariants are proved unbounded by k-induction at depth 3: single writer, recorded owner, inclusion, responses expected once, one transaction per line, directory consistency, write outcome, snoop after ACK and MSHR ceiling. The write half of the grant bound is proved the same way. The proofs assume two abstract L1s and an abstract memory written from the Interface Specification, cut the data path, hold no bit errors in the RAM and have no maintenance steps or io requests. The read and credit halves of the N = 40 grant bound end with an induction counterexample (`lemma_hold_phase_a`), because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds, and the bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. The losing CleanUnique is not reached by step 31 of its search, nor by step 46 of a stopped deeper one. Nothing is proved above the bank. `bank_prove` took 1,140 to 1,694 s on a loaded machine |
+| protocol models | each run must finish within 200 s on a loaded machine. Run one at a time at a load of 21 to 35, every run passed within 138 s. `svl2_protocol_evict` (62 s of CPU) and `svl2_protocol_clean_unique` (54 s) are kept whole and can pass 200 s at a load of 45. `svl2_protocol_clean_unique_evict` leaves out ReadUnique and silent drops, so no run has ReadUnique, CleanUnique and Evict together, and `svl2_protocol_cmo_cores` sends maintenance steps by address only. The maintenance runs are cut to one core with two lines, or several cores on one line, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
 | planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
 | CI time | `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache on an idle eight-core machine, took 2,812 s (46.9 minutes), over the thirty-minute aim: 898 s up to the top-level tests, most of it the unit tests on coverage models, 718 s for the two top-level lists side by side, and about 1,190 s for the coverage report and the 48 planted faults. The planted faults now build with the coverage flags of the CI tests, so they share the compiler cache (M07 and M08 alone took 531 s instead of 1,133 s), but with an empty cache most objects are still built once per fault. `make formal`, which belongs in CI, runs outside it because it fails and its bank proof at depth 28 alone takes over an hour |
