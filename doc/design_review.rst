@@ -335,7 +335,7 @@ their make target.
        that is still in use and a snoop can overtake it. With one RSP credit the second fill
        cannot go out at all, and R cannot be stalled.
      - Coherence
-     - Not built yet (a known issue in the README). Planned: a forwarded grant takes its grant entry and response slot when its first beat arrives,
+     - Not built (a known issue in the README, written twice and left out). Planned: a forwarded grant takes its grant entry and response slot when its first beat arrives,
        and otherwise it is deferred to the install pass. An io write's COMP is never forwarded.
      - ``grant_snoop_small`` and ``grant_snoop_full``, with one RSP credit, ACKs of core 0
        delayed by 10 to 60 cycles and a ReadUnique of every line by core 1, sent when the
@@ -346,7 +346,7 @@ their make target.
        the install. Core 2's credited resend finds no MSHR and is answered RETRY, and the
        credit is lost.
      - Lost request
-     - Not built yet (a known issue in the README). Planned: an early CREDIT names its MSHR, which is then closed to takeover, and the resend waits
+     - Not built (a known issue in the README, written twice and left out). Planned: an early CREDIT names its MSHR, which is then closed to takeover, and the resend waits
        on it in its reserved wait entry.
      - ``credit_takeover_small`` and ``credit_takeover_full``, where two cores stream misses at
        a ceiling of two or four MSHRs while two more cores wait on the lines being filled. The
@@ -357,7 +357,7 @@ their make target.
        for the line's lock, and cores 1 to 3 spinning on X take the MSHR over one after
        another, so the lock never releases and core 0 cannot free the spinlock.
      - Deadlock
-     - Not built yet (a known issue in the README). Planned: the WriteBack waits only until its grant's install has left S4, which a bit in the grant
+     - Not built (a known issue in the README, written twice and left out). Planned: the WriteBack waits only until its grant's install has left S4, which a bit in the grant
        table entry records, and then follows the usual rule for a locked line.
      - ``spinlock_small`` and ``spinlock_full``, where core 0 writes back a line just filled
        for it while cores 1 and 2 have spun on it since its read went to memory and core 3
@@ -368,8 +368,9 @@ their make target.
        same cycles, and a single write port cannot take four beats in two cycles. Dirty SNPRSP
        beats collide with R in the same way.
      - Data corruption
-     - Not built yet (a known issue in the README). Planned: the MSHR line data is held in one RAM per beat. R takes the write port whenever it
-       arrives, and the old line and the snoop data wait in their staging for a free cycle.
+     - The MSHR line data is held in one RAM per beat. R takes a beat's write port whenever it
+       arrives, and the old line and the snoop data wait in their staging until the port is
+       free. Snoop data arriving for an entry drops its staged old line, which it replaces.
      - ``io_merge_stream_small`` and ``io_merge_stream_full``, with partial io writes and
        dirty snoops of modified lines while two cores stream misses at 50 cycles of memory
        latency (0.37 memory lines per cycle in the full run)
@@ -391,7 +392,7 @@ their make target.
        a+68. When every MSHR is busy, the credit round trip comes after the release and a slot
        is reused near a+69, which gives 0.46 lines per cycle.
      - Target missed
-     - Not built yet (a known issue in the README). Planned: the AR goes out at allocation, and only the install waits for the victim read. An early
+     - Not built (a known issue in the README, written twice and left out). Planned: the AR goes out at allocation, and only the install waits for the victim read. An early
        credit lets the resend allocate just after the install.
      - ``stream_dirty_full`` and ``stream_retry_full``, which also report the miss latency from
        REQ to the first RSP beat at the 50th and 99th percentiles
