@@ -88,61 +88,56 @@ they find the objects of the CI builds in the compiler cache.
 Synthesis and layout
 --------------------
 
-The full build was synthesized three times with ``make synth JOBS=2`` or ``JOBS=4``. On the tree
-before the storage moves and timing fixes, with ``SYNTH_MEMORY_MAX_BITS=8320``, it gave 553,343
-cells, 192 macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the write-back buffer
-lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and quota fixes, at the
-flow's limit of 4,096 bits and before the maintenance and io units were merged, it gave the 374,624
-cells, 240 macros and -915.5 ps in the table, and the paths below. The MSHR line data is back in
-flops in the tree as it stands (see the known issues). The integrated tree, with maintenance and io
-and with the MSHR line data in flops, was synthesized once with ``make synth JOBS=4 SYNTH_MEMORY_MAX_BITS=8320`` before the last review fixes: 564,482 cells, 216 macros and a worst
-slack of -1,071.3 ps with 2,656 failing endpoints in 3,744 s. Its worst paths are the same two
-unbuffered macro nets, into the tag RAM read address from the S1 arbiter (-1,071.3 ps) and from
-s4_valid_q into the data RAM enables (-293.9 ps), and the MSHR units are 180,128 cells of it,
-because of the line data in flops. Each synthesis run of the full build takes 45 to 95 minutes.
-No synthesis has been run since the full builds went from two to four response slots per core and
-bank, which adds 16 response slots of one response message each over the two banks, nor since
-the tag pipe and MSHR units were split into smaller modules.
+``make synth JOBS=2`` of the full build on this tree gives 447,308 cells and 240 macros (120 data
+RAM, 72 tag RAM and write-back buffer, 48 MSHR line RAM macros) in 3,342 s, with a worst setup
+slack of 245.1 ps before placement and no failing endpoint. The worst path is the write PSLVERR,
+decoded from PADDR in the APB access phase. Inside the block the worst paths start at the tag
+pipe's S1 and S2 op registers and end in the wait pool, the port's round-robin budgets, the token
+buckets and the scrub entries, all with more than 500 ps of slack. ``make synth SYN_BUILD=pnr
+JOBS=2`` gives 239,127 cells, 34 macros and 178.1 ps in 3,212 s.
 
-The data RAM now takes its address, enables and write data from flops that are loaded from the
-S3 decision at the edge into S4, one copy per macro column and one enable flop per macro, kept
-apart by ``keep`` attributes, so the RAM still works at the end of S4 and the hit latency stays at
-9 cycles. ``make synth SYN_TOP=svl2_data JOBS=2`` gives a worst slack of 788.0 ps with no
-failing endpoint (68,857 cells, 60 macros), against -717.1 ps before, and every macro pin of the
-netlist is driven by a flop output: 60 enable flops, 15 write enable flops, 165 address flops and
-576 write data flops. The APB read data and PSLVERR of a read come from flops after one wait
-state, and ``make synth SYN_TOP=svl2_csr JOBS=2`` gives 330.8 ps with no path from PADDR to
-PRDATA (118.0 ps before, on that path). The full build has not been synthesized with these
-changes.
+The earlier runs of the full build missed the clock. The tree before the storage moves and
+timing fixes gave 553,343 cells and -1,079 ps with ``SYNTH_MEMORY_MAX_BITS=8320``. The integrated
+tree with maintenance and io and with the MSHR line data in flops gave 564,482 cells, 216 macros
+and -1,071.3 ps with 2,656 failing endpoints, on two unbuffered macro nets: from the S1 arbiter
+into the tag RAM read address (36 macros per bank) and from ``s4_valid_q`` into the data RAM
+enables (60 macros). A second attempt registered both at the macro pins in a new stage and reached
+-8.6 ps, but it lengthened every access by two cycles and failed fairness_weighted_full, so it was
+not kept. The revision of the RAM pins and the miss path replaced it.
 
-The rest of the revision of the RAM pins and the miss path was written in a first version that is
-not part of this tree, because with it a test that passes here failed.
+In this tree every pin of the data RAM is driven by a flop loaded from the S3 decision at the edge
+into S4, one copy per macro column and one enable flop per macro, kept apart by ``keep``
+attributes, so the RAM still works at the end of S4 and the hit latency stays at 9 cycles. The
+tag pipe chooses its S1 op a cycle ahead of S1, on the port's pick from its registered queue heads
+and on the registered internal candidates, and loads the choice into per-column pin flops of the
+tag RAM at the edge into S1. Every op chosen that way is checked again against S1 to S3, and a
+scrub against S4 as well. The MSHR line data is held in one RAM per beat with staging for the old
+line and the snoop data, and the APB read data comes from a flop after one wait state. ``make
+synth SYN_TOP=svl2_data JOBS=2`` gives 788.0 ps (-717.1 ps before the pin flops), ``SYN_TOP=
+svl2_tagpipe`` 288.1 ps with the tag RAM pins reached 125 to 135 ps after the clock, and
+``SYN_TOP=svl2_csr`` 330.8 ps.
 
-.. list-table:: First versions left out of the tree
+The rest of the revision was written twice on branches and left out of the tree, because a
+figure did not improve or a test that passes here failed.
+
+.. list-table:: Parts of the revision left out of the tree
    :header-rows: 1
 
    * - change
-     - measured
-     - failing test
-   * - S1 choice a cycle ahead of S1, port pick merged into it, tag RAM pins from flops with one
-       copy per macro column
-     - ``make synth SYN_TOP=svl2_tagpipe`` 288.1 ps, macro pins 125 to 135 ps after the clock;
-       hit_latency_full 9 cycles, throughput_full 1.76 lines per cycle, stream figures 0.438 and
-       0.381 because every MSHR pass takes one cycle more
-     - io_wrap_cross_small, an io read returned the old bytes of a line beside a WRAP write
-   * - MSHR line data in one RAM per beat with staging, io bytes merged at read-out, registered
-       io fetch
-     - ``make synth SYN_TOP=svl2_mshr`` 34,752 cells and 12 macros at the flow's 4,096-bit limit
-       (115,456 cells in flops)
-     - alone, io_random_small_3 (the reference model cannot tell an io write into a poisoned
-       line from no write); with the S1 choice above, io_random_full (a grant with poison on
-       every word where none was expected)
-   * - fill forwarding with the grant at the first beat
-     - stream_dirty_full 0.394, isolation_pipelined_full 26 cycles
-     - io_mix_full_2, a grant without the poison of a line whose write-back had failed
-   * - AR of a miss at allocation with a dirty victim, early credits that name an MSHR
+     - first attempt
+     - second attempt
+   * - fill forwarding with the grant at the first beat, deferred to the install without a grant
+       entry and response slot
+     - stream_dirty_full 0.394, isolation_pipelined_full 26 cycles; io_mix_full_2 lost a
+       poison, which a reference-model gap explained
+     - stream_dirty_full 0.380 against 0.438 without it (2,871 RETRYs against none, because the
+       MSHR keeps its lock until the install and the cores' next misses come earlier),
+       isolation_pipelined_full 24 cycles; io_mix_small_2 failed
+   * - AR of a miss at allocation with a dirty victim, early credits that name a busy MSHR whose
+       fill has arrived
      - stream figures unchanged (0.444, 0.392), the early credits never fired
-     - none, but its new cover points are not reached, so the coverage report would fail
+     - stream_retry_full 0.400 (MSHR life 69 cycles at p50), stream_dirty_full 0.438,
+       isolation_pipelined_full 31 cycles; io_random_small_4 and io_mix_small_2 failed
 
 The first layout of ``svl2_mem`` (``make pnr-unit SYN_TOP=svl2_mem JOBS=2``, 27,657 cells after
 placement, on the tree before this one) stopped in clock tree synthesis. The tree had 4,465 sinks
