@@ -475,8 +475,10 @@ beat is dropped, and an old line that arrives after the snoop data is not staged
 transaction in the entry clears its flags. An entry leaves its waiting phase only when no beat
 of it is staged, so its completion pass never reads a row that is still to be written.
 
-The tag pipe reads the row of the MSHR in S2, with the RAM address taken from the S2 register,
-and the line arrives in S3. S3 passes it to S4 for the data RAM write and the grant data of
+The RAMs register their pins. The tag pipe reads the row of the MSHR in S1, with the RAM address
+taken from the S1 register of an ``OP_FILL`` or ``OP_SNPDONE`` pass, and the line arrives in S3.
+A read sees every write presented before the cycle of the read. The entry left its waiting phase
+at least two cycles before S1, so every write of its line has reached the row. S3 passes it to S4 for the data RAM write and the grant data of
 ``OP_FILL`` and ``OP_SNPDONE``. The read does not depend on the cycle in which the input arbiter
 chose the pass. For an io write, the bridge's bytes and strobes arrive in S3 as well (section
 Decision), and S3 merges them over the line under the strobes. A written byte always wins, a word
@@ -499,6 +501,9 @@ line, so a byte merge into a poisoned word leaves it poisoned.
    * - ``line_newest_a``
      - The line read for a pass equals, beat by beat, the newest copy that arrived for the
        entry, computed from the arrival order alone.
+   * - ``read_not_behind_write_a``, ``no_write_under_read_a``
+     - No row is written in the cycle of its read or in the two cycles until its line is out, so
+       no read meets a write still in the pin flops.
 
 Wait pool
 ~~~~~~~~~
@@ -620,13 +625,17 @@ asks for one if a pending-write entry is free, and the line enters the pending-w
 next cycle, marked when a maintenance entry asked. The buffer takes the victim's L2 data and any dirty snoop data, the snoop data winning.
 The lines are kept in a 1R1W RAM per bank with one row per buffer, which takes one line per cycle.
 The bank never writes both kinds in one cycle, because the port holds every dirty snoop response
-while the data unit announces a victim line for the next cycle. Each W beat reads its buffer's row,
-and a beat held by WREADY reads it again, because a macro's read data is only valid in the cycle
-after the read. When the MSHR reports it done, a buffer with dirty data joins the send queue, and
+while the data unit announces a victim line for the next cycle. The RAM registers its pins, so a
+write reaches the row a cycle after it is presented, and a read returns the row two cycles after
+it. When the MSHR reports it done, a buffer with dirty data joins the send queue, and
 one without is freed and its pending entry dropped. Buffers are sent oldest first, with AWID from
 the bank and buffer, and a buffer whose line has an older pending write of the same line waits for
-it. The W beats follow in AW order through a short queue, and the buffer is freed after its last W
-beat. Its address stays in the pending-write table until B. Because an AWID can be reused before
+it. The buffers follow in AW order through a short queue. Each line is read once from the RAM into
+one of two line slots, from which W sends its two beats, and a beat held by WREADY stays in its
+slot. A read starts only while a slot is free for it, counting the lines still in the read and the
+slot that the last W beat of the cycle frees, so W streams back to back while lines are queued.
+A buffer is read only after it has left the filling state, so its last write has reached the row
+first. The buffer is freed after its last W beat. Its address stays in the pending-write table until B. Because an AWID can be reused before
 its B, each entry counts the earlier writes of its ID that are still unanswered, and a B response
 retires the oldest one.
 
@@ -869,7 +878,7 @@ read and one write port. Their write mask is not used, since rows are written wh
 fakeram7 macros, which have no write mask, and a line is written whole in one data slot.
 
 Both wrappers have an option for input flops (``PinFlops`` in the 1R1W wrapper, ``InputFlops`` in
-the single-port one), which the tag pipe and the data unit use. The inputs are then registered a cycle ahead of the RAM, so an access takes effect one cycle
+the single-port one), which every RAM of the design uses. The inputs are then registered a cycle ahead of the RAM, so an access takes effect one cycle
 after it is presented. The 1R1W wrapper keeps one copy of the address and enable flops per macro
 column, marked to be kept, so that synthesis does not merge the copies into one net that drives
 every macro. The single-port wrapper decodes the enable per macro before its flop and copies the

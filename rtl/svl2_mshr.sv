@@ -97,7 +97,7 @@ module svl2_mshr #(
     input logic                 [MshrBits-1:0] io_base_mshr_i,
     input svl2_pkg::svl2_line_t                io_base_line_i,
 
-    // line data: read by the tag pipe in s2 for s3, snoop data staged, and old line staged
+    // line data: read by the tag pipe in s1 for s3, snoop data staged, and old line staged
     input  logic                                line_rd_i,
     input  logic                 [MshrBits-1:0] line_rd_mshr_i,
     output svl2_pkg::svl2_line_t                line_o,
@@ -726,6 +726,8 @@ module svl2_mshr #(
   svl2_line_t [Cfg.mshrs-1:0] newest_q;
   logic [Cfg.mshrs-1:0][BeatsPerLine-1:0] newest_valid_q;
   logic [Cfg.mshrs-1:0] newest_snp_q;
+  logic line_read_q;
+  logic [MshrBits-1:0] line_read_mshr_q;
   logic line_check_q;
   logic [MshrBits-1:0] line_check_mshr_q;
   logic line_stale;
@@ -734,6 +736,8 @@ module svl2_mshr #(
     if (!rst_ni) begin
       newest_valid_q <= '0;
       newest_snp_q <= '0;
+      line_read_q <= 1'b0;
+      line_read_mshr_q <= '0;
       line_check_q <= 1'b0;
       line_check_mshr_q <= '0;
     end else begin
@@ -759,8 +763,10 @@ module svl2_mshr #(
         newest_valid_q[snp_data_mshr_i] <= '1;
         newest_snp_q[snp_data_mshr_i] <= 1'b1;
       end
-      line_check_q <= line_rd_i && phase_q[line_rd_mshr_i] == PhPass;
-      line_check_mshr_q <= line_rd_mshr_i;
+      line_read_q <= line_rd_i && phase_q[line_rd_mshr_i] == PhPass;
+      line_read_mshr_q <= line_rd_mshr_i;
+      line_check_q <= line_read_q;
+      line_check_mshr_q <= line_read_mshr_q;
     end
   end
 

@@ -25,7 +25,7 @@ module svl2_mshr_line #(
     input logic                 [MshrBits-1:0] base_mshr_i,
     input svl2_pkg::svl2_line_t                base_line_i,
 
-    // read-out, with the line in the next cycle
+    // read-out, with the line two cycles later
     input  logic                                rd_en_i,
     input  logic                 [MshrBits-1:0] rd_mshr_i,
     output svl2_pkg::svl2_line_t                rd_line_o,
@@ -89,10 +89,13 @@ module svl2_mshr_line #(
     end
   end
 
+  // The pins are registered, so the line comes two cycles after its read, and a write made in
+  // the cycle of the read is not seen by it.
   for (genvar b = 0; b < Beats; b++) begin : gen_beat
     svl2_sram_1r1w #(
-        .Depth(Cfg.mshrs),
-        .Width(RowBits)
+        .Depth   (Cfg.mshrs),
+        .Width   (RowBits),
+        .PinFlops(1'b1)
     ) u_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -187,6 +190,32 @@ module svl2_mshr_line #(
     base_drop_only_for_snoop_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         base_drop[b] |-> newer_q[base_mshr_q][b]);
+
+    // a read would return the row from before a write that is still in the pin flops with it
+    read_not_behind_write_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_en_i && wr_en[b] |-> wr_addr[b] != rd_mshr_i);
+  end
+
+  // the entry read stays unwritten until its line is out
+  logic [1:0] rd_pend_q;
+  logic [1:0][MshrBits-1:0] rd_pend_mshr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q <= '0;
+      rd_pend_mshr_q <= '0;
+    end else begin
+      rd_pend_q <= {rd_pend_q[0], rd_en_i};
+      rd_pend_mshr_q <= {rd_pend_mshr_q[0], rd_mshr_i};
+    end
+  end
+
+  for (genvar b = 0; b < Beats; b++) begin : gen_read_a
+    for (genvar s = 0; s < 2; s++) begin : gen_stage
+      no_write_under_read_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_pend_q[s] && wr_en[b] |-> wr_addr[b] != rd_pend_mshr_q[s]);
+    end
   end
 `endif
 

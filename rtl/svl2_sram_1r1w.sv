@@ -120,28 +120,30 @@ module svl2_sram_1r1w #(
       logic                  rd_en_q;
       logic [SelectBits-1:0] rd_select_pin_q;
 
-      // one copy of the address and enables per column, so that each flop drives the macros of
-      // one column only; the keep attribute stops synthesis from merging the copies
+      // One copy of the address and enables per column, so that each flop drives the macros of
+      // one column only, and the keep attribute stops synthesis from merging the copies. The
+      // enable flops hold the inverted value, because the platform's resettable flop has only a
+      // QN output, which then drives the pin without an inverter.
       for (genvar column = 0; column < WidthTiles; column++) begin : gen_column
         localparam int unsigned Low = column * TileWidth;
         localparam int unsigned High = (Low + TileWidth < Width) ? Low + TileWidth : Width;
 
-        logic [DepthTiles-1:0] rd_enable_q;
-        logic [DepthTiles-1:0] wr_enable_q;
+        logic [DepthTiles-1:0] rd_idle_q;
+        logic [DepthTiles-1:0] wr_idle_q;
 
         (* keep *)
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
-            rd_enable_q <= '0;
-            wr_enable_q <= '0;
+            rd_idle_q <= '1;
+            wr_idle_q <= '1;
           end else begin
-            rd_enable_q <= rows_rd_enable;
-            wr_enable_q <= rows_wr_enable;
+            rd_idle_q <= ~rows_rd_enable;
+            wr_idle_q <= ~rows_wr_enable;
           end
         end
 
-        assign pin_rd_enable[column] = rd_enable_q;
-        assign pin_wr_enable[column] = wr_enable_q;
+        assign pin_rd_enable[column] = ~rd_idle_q;
+        assign pin_wr_enable[column] = ~wr_idle_q;
 
         logic [TileAddrBits-1:0] rd_addr_q;
         logic [TileAddrBits-1:0] wr_addr_q;

@@ -112,7 +112,7 @@ module svl2_tagpipe #(
     output logic                     cmo_rsp_valid_o,
     output svl2_pkg::svl2_cmo_rsp_t  cmo_rsp_o,
 
-    // mshr line data, read in s2 and returned in s3
+    // mshr line data, read in s1 and returned in s3
     output logic                                mshr_line_rd_o,
     output logic                 [MshrBits-1:0] mshr_line_rd_mshr_o,
     input  svl2_pkg::svl2_line_t                mshr_line_i,
@@ -502,8 +502,9 @@ module svl2_tagpipe #(
     end
   end
 
-  assign mshr_line_rd_o = s2_valid_q;
-  assign mshr_line_rd_mshr_o = s2_op_q.mshr;
+  // the line ram registers its pins, so the pass reads its line from s1
+  assign mshr_line_rd_o = s1_valid_q && (s1_op_q.kind == OP_FILL || s1_op_q.kind == OP_SNPDONE);
+  assign mshr_line_rd_mshr_o = s1_op_q.mshr;
 
   // Written bytes come from the bridge and the rest from the mshr line. A word keeps the
   // mshr line's poison unless every byte of it was written.

@@ -154,6 +154,86 @@ foreach unit [lsort [array names unit_cells]] {
 }
 puts $report ""
 
+# macro input pins by driver, clocks left out: a flop with no logic in between, a tie cell, or
+# logic. A pin driven by logic fails the run after the reports are written. A macro is named by
+# its RAM, the instance path above the wrapper's generate scope with indices folded.
+array set pin_total {}
+array set pin_from_flop {}
+array set pin_tied {}
+array set pin_logic {}
+array set flop_macros {}
+set logic_examples {}
+foreach cell [get_cells *] {
+  set library_cell [get_lib_cells -of_objects $cell]
+  if {![get_property $library_cell is_memory]} {
+    continue
+  }
+  regsub {\.gen_macro\..*$} [string map {\\ {}} [get_full_name $cell]] {} ram
+  regsub -all {\[[0-9]+\]} $ram {[*]} ram
+  set kind "$ram [get_property $library_cell name]"
+  foreach kind_count {pin_total pin_from_flop pin_tied pin_logic} {
+    if {![info exists ${kind_count}($kind)]} {
+      set ${kind_count}($kind) 0
+    }
+  }
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[get_property $pin is_clock]} {
+      continue
+    }
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net eq ""} {
+      continue
+    }
+    incr pin_total($kind)
+    set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+    set driver ""
+    if {[llength $drivers] == 1} {
+      set driver [get_full_name [get_cells -of_objects [lindex $drivers 0]]]
+    }
+    if {$driver ne "" && [llength [get_pins -quiet -of_objects [get_cells $driver] \
+      -filter "direction == input"]] == 0} {
+      incr pin_tied($kind)
+    } elseif {$driver ne "" && [info exists fixed($driver)] && $fixed($driver) eq "flop"} {
+      incr pin_from_flop($kind)
+      lappend flop_macros([list $kind $driver [get_full_name $net]]) [get_full_name $cell]
+    } else {
+      incr pin_logic($kind)
+      if {[llength $logic_examples] < 6} {
+        lappend logic_examples "[clean_name $pin] from [expr {$driver eq {} ? {a port} : $driver}]"
+      }
+    }
+  }
+}
+
+# a flop that drives more macros than one column group shows that synthesis merged its copies
+array set widest {}
+foreach key [array names flop_macros] {
+  set kind [lindex $key 0]
+  set count [llength [lsort -unique $flop_macros($key)]]
+  if {![info exists widest($kind)] || $count > $widest($kind)} {
+    set widest($kind) $count
+  }
+}
+
+set logic_pins 0
+puts $report "macro input pins by driver, clocks left out"
+puts $report [format "%-64s %7s %7s %7s %7s %7s" "ram and macro" "pins" "flop" "tied" "logic" \
+  "fanout"]
+foreach kind [lsort [array names pin_total]] {
+  set fanout [expr {[info exists widest($kind)] ? $widest($kind) : 0}]
+  puts $report [format "%-64s %7d %7d %7d %7d %7d" $kind $pin_total($kind) \
+    $pin_from_flop($kind) $pin_tied($kind) $pin_logic($kind) $fanout]
+  incr logic_pins $pin_logic($kind)
+}
+if {[array size pin_total] == 0} {
+  puts $report "no macros"
+}
+puts $report "fanout is the most macros on the net of one flop"
+foreach example $logic_examples {
+  puts $report "      logic: $example"
+}
+puts $report ""
+
 # the largest delay of one cell on the path; before placement a net to many macro pins is
 # unbuffered and shows here as one step of a nanosecond or more
 proc largest_step {path_end} {
@@ -259,3 +339,8 @@ foreach end [concat $end_pins $unit_end_pins] {
   report_checks -path_delay max -to $end -fields {fanout capacitance slew} -digits 1
 }
 sta::redirect_file_end
+
+if {$logic_pins > 0} {
+  puts "macro input pins driven by logic: $logic_pins, see $::env(SVL2_REPORT)"
+  exit 1
+}

@@ -733,8 +733,8 @@ module tb_mshr #(
   int s4_grant_core;
 
   task automatic step_a();
-    // the op in s2 reads its line, which comes back in s3
-    line_rd_i = st[0].valid && st[0].from_mshr;
+    // a completion pass reads its line in the first stage, and the line comes two cycles later
+    line_rd_i = st[0].valid && st[0].from_mshr && (st[0].op.kind inside {OP_FILL, OP_SNPDONE});
     line_rd_mshr_i = MshrBits'(st[0].op.mshr);
 
     cmd_valid_i = 1'b0;
@@ -1455,12 +1455,12 @@ module tb_mshr #(
   task automatic step_c();
     check_lookups();
 
-    // line data of the pass in s3
-    if (st[1].valid && st[1].line_check) begin
+    // line data of the pass read two cycles ago
+    if (st[2].valid && st[2].line_check) begin
       cov_line_checked++;
-      if (line_o != st[1].line_want) begin
-        fail($sformatf("line data of the %s pass of mshr %0d wrong", st[1].op.kind.name(),
-                       int'(st[1].op.mshr)));
+      if (line_o != st[2].line_want) begin
+        fail($sformatf("line data of the %s pass of mshr %0d wrong", st[2].op.kind.name(),
+                       int'(st[2].op.mshr)));
       end
     end
     snp_hold_prev = snp_hold_o || (snprsp_valid_i && snprsp_i.dirty);

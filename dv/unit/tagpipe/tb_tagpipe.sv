@@ -2139,10 +2139,15 @@ module tb_tagpipe #(
     cycle++;
   end
 
-  // the mshr line ram: read in s2, the line in s3
+  // the mshr line ram with registered pins: read in s1, the line in s3
+  logic mshr_line_rd_q;
+  logic [MshrBits-1:0] mshr_line_rd_mshr_q;
+
   always @(posedge clk) begin
-    if (mshr_line_rd) begin
-      mshr_line <= mshr_line_store[mshr_line_rd_mshr];
+    mshr_line_rd_q <= mshr_line_rd;
+    mshr_line_rd_mshr_q <= mshr_line_rd_mshr;
+    if (mshr_line_rd_q) begin
+      mshr_line <= mshr_line_store[mshr_line_rd_mshr_q];
     end
   end
 
