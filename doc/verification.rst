@@ -74,6 +74,33 @@ state, and ``make synth SYN_TOP=svl2_csr JOBS=2`` gives 330.8 ps with no path fr
 PRDATA (118.0 ps before, on that path). The full build has not been synthesized with these
 changes.
 
+The write-back buffer RAMs and the MSHR line RAMs take every pin from the pin flops of the 1R1W
+wrapper as well, and the wrapper keeps its enable flops inverted, as the single-port one does, so
+that the QN output of the platform's resettable flop drives the pin. The timing step of ``make
+synth`` lists every RAM and macro kind with its input pins (clocks left out), those driven straight
+by a flop, those tied and those driven by logic, and the most macros on the net of one flop. It
+fails when a pin is driven by logic.
+
+.. list-table:: Units with the write-back buffer and MSHR line RAM pins from flops (full build)
+   :header-rows: 1
+
+   * - command
+     - cells, macros
+     - macro pins (flop, tied, logic), most macros on one flop
+     - worst setup slack, failing endpoints
+   * - ``make synth SYN_TOP=svl2_mshr JOBS=2``
+     - 35,520, 12
+     - 1,248 (640, 608, 0), 1
+     - -601.7 ps, 106
+   * - ``make synth SYN_TOP=svl2_mem JOBS=2``
+     - 50,205, 24
+     - 2,496 (1,232, 1,264, 0), 1
+     - 445.9 ps, 0
+
+Every failing endpoint of the MSHR unit is an output port. The paths run from the unit's inputs
+(``pipe_set_i``, ``rsp_ok_i``) through the pass pick to ``op_o`` without a flop, and the SDC gives
+each side a third of the cycle. No path into a macro pin fails in either unit.
+
 The rest of the revision of the RAM pins and the miss path was written in a first version that is
 not part of this tree, because with it a test that passes here failed.
 
