@@ -13,10 +13,16 @@ set io_max_delay [expr {$clock_period / 3}]
 set input_min_delay 100
 set output_min_delay 0
 
-set_input_delay -clock clk_i -max $io_max_delay $data_inputs
-set_input_delay -clock clk_i -min $input_min_delay $data_inputs
-set_output_delay -clock clk_i -max $io_max_delay $data_outputs
-set_output_delay -clock clk_i -min $output_min_delay $data_outputs
+# Port delays are taken from the clock pin of one flop of the unit, not from the ideal clock.
+# In the block the flops on the other side of a port hang off the same balanced tree as the
+# unit's own, so once clocks are propagated they see about the unit's own insertion delay, at
+# each corner; against the ideal clock an input would look early by that delay.
+set reference_pin [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -clock clk_i -reference_pin $reference_pin -max $io_max_delay $data_inputs
+set_input_delay -clock clk_i -reference_pin $reference_pin -min $input_min_delay $data_inputs
+set_output_delay -clock clk_i -reference_pin $reference_pin -max $io_max_delay $data_outputs
+set_output_delay -clock clk_i -reference_pin $reference_pin -min $output_min_delay $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs
