@@ -31,15 +31,32 @@ foreach net [$block getNets] {
 
 # violations left by the detailed router
 set violations 0
-set drc_file $::env(SVL2_REPORTS)/5_route_drc.rpt
-if {[file exists $drc_file]} {
-  set channel [open $drc_file r]
-  foreach line [split [read $channel] "\n"] {
-    if {[string match {violation type:*} [string trim $line]]} {
-      incr violations
-    }
+set channel [open $::env(SVL2_REPORTS)/5_route_drc.rpt r]
+foreach line [split [read $channel] "\n"] {
+  if {[string match {violation type:*} [string trim $line]]} {
+    incr violations
   }
+}
+close $channel
+
+# run time, the sum of the elapsed times that the flow steps log
+set seconds 0.0
+set steps 0
+foreach log [glob $::env(SVL2_LOGS)/*.log] {
+  set channel [open $log r]
+  set text [read $channel]
   close $channel
+  if {[regexp {Elapsed time: ([0-9:.]+)\[h:\]min:sec} $text -> elapsed]} {
+    set step_seconds 0.0
+    foreach field [split $elapsed :] {
+      set step_seconds [expr {$step_seconds * 60 + [scan $field %f]}]
+    }
+    set seconds [expr {$seconds + $step_seconds}]
+    incr steps
+  }
+}
+if {$steps == 0} {
+  error "no elapsed time in the logs of $::env(SVL2_LOGS)"
 }
 
 set standard_cells 0
@@ -63,6 +80,7 @@ puts $report [format "%-34s %12d" "macros" $macros]
 puts $report [format "%-34s %12d" "signal nets" $connected]
 puts $report [format "%-34s %12d" "routed signal nets" $routed]
 puts $report [format "%-34s %12d" "router DRC violations" $violations]
+puts $report [format "%-34s %12.0f" "flow run time (s)" $seconds]
 puts $report ""
 
 puts $report [format "%-8s %-6s %14s %14s %10s" "corner" "check" "worst (ps)" "TNS (ps)" "failing"]

@@ -59,6 +59,7 @@ pnr-unit:
 
 pnr-report:
 	SVL2_RESULTS=$(SYN_RESULTS)/pnr SVL2_REPORTS=$(SYN_REPORTS)/pnr SVL2_TOP=$(SYN_TOP) \
+	  SVL2_LOGS=$(SYN_WORK)/logs/asap7/$(SYN_TOP)/pnr \
 	  SVL2_WC_LIBS="$(call syn_libs,pnr,WC)" SVL2_BC_LIBS="$(call syn_libs,pnr,BC)" \
 	  SVL2_REPORT=$(SYN_DIR)/pnr_$(SYN_TOP).rpt SVL2_PATHS=$(SYN_DIR)/pnr_$(SYN_TOP)_paths.rpt \
 	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_report.tcl \
