@@ -54,11 +54,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # no adder map: the platform one places HAxp5 cells, which its own don't-use list excludes
 export ADDER_MAP_FILE =
 
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+# The port's links and bank arbiters have about 4,100 ports each, which a die sized by their
+# cells cannot hold at the pin spacing of the IO placer, so their die is sized by the ports.
+ifneq ($(filter svl2_port_link svl2_port_bank_arb,$(SVL2_TOP)),)
+  export DIE_AREA = 0 0 110 110
+  export CORE_AREA = 2 2 108 108
+else
+  export CORE_UTILIZATION = 40
+  export CORE_ASPECT_RATIO = 1
+  export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# The power grid keeps 2 um clear around every macro, so a halo of 2 um leaves rows between
+# stacked macros that no strap reaches. A halo of 5 um keeps such channels wide enough for
+# the grid to repair.
+export MACRO_PLACE_HALO = 5 5
 
 # the platform macros have no layout view
 export GDS_ALLOW_EMPTY = fake.*
