@@ -103,23 +103,82 @@ not part of this tree, because with it a test that passes here failed.
      - stream figures unchanged (0.444, 0.392), the early credits never fired
      - none, but its new cover points are not reached, so the coverage report would fail
 
-The first layout of ``svl2_mem`` (``make pnr-unit SYN_TOP=svl2_mem JOBS=2``, 27,657 cells after
-placement, on the tree before this one) stopped in clock tree synthesis. The tree had 4,465 sinks
-and four buffer levels, 3,255 endpoints fed from input ports missed hold by up to 123 ps at the
-fast corner, and hold repair stopped at its buffer limit after inserting 5,776 buffers. The SDC
-gives every input a minimum delay of 100 ps against the ideal clock, which does not cover the
-clock insertion delay of the unit's own flops, so a second attempt needs the latency of the
-flops outside the unit in the constraints.
-The pnr figures come from ``make synth SYN_BUILD=pnr JOBS=2`` on the integrated tree before the io
-write wait, the maintenance fixes and error injection were added (974 s). Layout was run once on
-svl2_csr alone, on an earlier tree, to check the flow: every net routed, no router DRC violation,
-and setup and hold slack positive at both corners. ``make pnr PNR_UNITS=svl2_tokens`` laid out the
-token unit on the same tree as the pnr figures: 7,554 cells, all 7,806 signal nets routed, no
-router DRC violation, and setup and hold slack of 222.6 ps and 18.8 ps at the slow corner and
-624.1 ps and 39.0 ps at the fast corner. ``make pnr PNR_UNITS="svl2_quota svl2_credit svl2_snoop"``
-laid out the quota, credit and snoop units on the tree before the tag pipe and MSHR split, with
-every signal net routed, no router DRC violation and positive setup and hold slack at both
-corners.
+``make pnr`` lays out the pnr build one unit at a time. Each unit of ``PNR_UNITS`` in
+``syn/syn.mk`` is its own top at the pnr parameters, with the one flow configuration
+(``syn/config.mk``) and the one SDC (``syn/constraints.sdc``), and
+``make pnr-unit SYN_TOP=<unit> JOBS=2`` runs one of them. ``make pnr-report`` reads the routed
+database, its parasitics, the router's DRC report and the step logs. It prints the cells, the
+routed signal nets, the router DRC violations, the flow run time (the sum of the elapsed times of
+the steps) and the worst setup and hold slack at the slow (WC) and fast (BC) corners with
+propagated clocks, and a missing report or log stops it. A unit is clean when every signal net
+is routed, no DRC violation is left and no endpoint has negative setup or hold slack at either
+corner.
+
+Every port has a maximum delay of a third of the cycle, and a minimum delay of 100 ps at inputs
+and 0 ps at outputs. These delays are measured from the clock pin of one flop of the unit
+(``-reference_pin``), not from the ideal clock. In the block the flops on the other side of a
+port are on the same balanced tree as the unit's own, so with propagated clocks they see about
+the unit's insertion delay at each corner. Measured from the ideal clock, every input arrives
+early by that delay, which stopped the first layout of ``svl2_mem`` on the tree before this one:
+3,255 endpoints fed from inputs missed hold by up to 123 ps at the fast corner, and hold repair
+stopped at its limit after 5,776 buffers. The skew inside a unit is left to the 100 ps minimum
+input delay.
+
+The port is above the 40,000 cells of one layout run, so it is laid out as its core links
+(``svl2_port_link``) and bank arbiters (``svl2_port_bank_arb``). The port's own logic around
+them, the snoop response and acknowledge arbiters of each bank with their output registers, is
+not laid out. Neither are the wiring of ``svl2_bank`` and ``svl2_top`` nor ``svl2_cmo_seq``
+(2,758 cells in the pnr synthesis of the whole block), which is not in ``PNR_UNITS``. The units
+synthesized alone on this tree are all below the limit: ``svl2_data`` 29,962 cells,
+``svl2_mem`` 24,590, ``svl2_csr`` 10,102, ``svl2_port_link`` 7,447 and ``svl2_port_bank_arb``
+2,944. The tag pipe and MSHR units were not synthesized alone at the pnr build, and in the
+whole-block synthesis of an earlier tree they are about 15,200 and 22,000 cells per bank.
+
+The links and bank arbiters have 4,102 ports each, more than the edge of a die sized by their
+cells can hold at the pin spacing of the IO placer (2,312 and 1,412 places), so their die is
+110 um square. Macros are placed with a halo of 5 um. With 2 um, the data unit's macros were
+stacked with rows of 1.1 um between the halos of the power grid, which no strap reached.
+
+The layouts of this tree are listed below with the commit of the branch at the start of each
+run. The commits after 3a5a8be change only ``syn/config.mk``, ``syn/syn.mk``,
+``syn/pnr_report.tcl`` and the documents, and ``syn/config.mk`` only for the port units and
+for units with macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - attempt, commit
+     - outcome
+   * - ``svl2_mem``
+     - second, 3a5a8be
+     - clock tree of 4,690 sinks in four buffer levels, with no setup or hold violation left
+       for repair after it, and global routing finished. The run was stopped in the first
+       iteration of detailed routing at about 09:00 UTC, when its shell was closed, so it has
+       no layout report
+   * - ``svl2_data``
+     - first, 3a5a8be
+     - stopped in the power grid (PDN-0179, rows between stacked macros not repaired). The
+       second attempt, with the 5 um halo of 8460839, was not run
+   * - ``svl2_port_bank_arb``
+     - first, f467d22
+     - stopped in IO placement (PPL-0024, 4,102 pins for 1,412 places)
+   * - ``svl2_port_link``
+     - first, f467d22
+     - stopped in IO placement (PPL-0024, 4,102 pins for 2,312 places)
+   * - ``svl2_csr``
+     - first, f467d22
+     - stopped in detailed routing at about 09:00 UTC with ``svl2_mem``, when the shell that
+       started both was closed, after the first iteration had left 2,679 violations
+
+The second attempts of ``svl2_port_bank_arb`` and ``svl2_port_link`` were running at the time of
+writing and have no layout report yet. No unit of this tree has been laid out clean.
+
+On earlier trees, with the port delays measured from the ideal clock, ``svl2_csr``,
+``svl2_tokens`` (7,554 cells), ``svl2_quota``, ``svl2_credit`` and ``svl2_snoop`` were laid out
+with every signal net routed, no router DRC violation and positive setup and hold slack at both
+corners. The quota, credit and snoop units were run on the tree before the tag pipe and MSHR
+split.
 
 .. list-table::
    :header-rows: 1
@@ -130,6 +189,12 @@ corners.
      - hold WC (ps)
      - setup BC (ps)
      - hold BC (ps)
+   * - svl2_tokens
+     - 7,554
+     - 222.6
+     - 18.8
+     - 624.1
+     - 39.0
    * - svl2_quota
      - 2,275
      - 424.7
@@ -149,7 +214,8 @@ corners.
      - 710.9
      - 32.2
 
-No other unit has been laid out on this tree.
+The pnr figures of the README come from ``make synth SYN_BUILD=pnr JOBS=2`` on the integrated
+tree before the io write wait, the maintenance fixes and error injection were added (974 s).
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,
