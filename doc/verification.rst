@@ -171,8 +171,16 @@ for units with macros.
      - stopped in detailed routing at about 09:00 UTC with ``svl2_mem``, when the shell that
        started both was closed, after the first iteration had left 2,679 violations
 
-The second attempts of ``svl2_port_bank_arb`` and ``svl2_port_link`` were running at the time of
-writing and have no layout report yet. No unit of this tree has been laid out clean.
+The second attempts of ``svl2_port_bank_arb`` and ``svl2_port_link`` (8460839) had not finished
+detailed routing at the time of writing, so they have no layout report either, and no unit of
+this tree has been laid out clean. In the bank arbiter the flow's own reports already show a
+setup miss that repair cannot close: -153.9 ps after placement and -99.9 ps after clock tree
+synthesis at the slow corner, with 634 failing endpoints, every bit of ``op_o``. The path
+runs combinationally from ``busy_set_i`` through the set compare, the eligibility of each
+candidate, the winner pick and the select of the 634-bit op to ``op_o``, which goes on to the
+tag pipe's early S1 choice. It takes about 1,100 ps inside the arbiter, against the 950 ps that
+the port delays leave for a path from an input to an output, so it is a long path of the RTL
+and not of the constraints.
 
 On earlier trees, with the port delays measured from the ideal clock, ``svl2_csr``,
 ``svl2_tokens`` (7,554 cells), ``svl2_quota``, ``svl2_credit`` and ``svl2_snoop`` were laid out
