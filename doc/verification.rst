@@ -27,6 +27,47 @@ make hands it to every Verilator build with the tree as its base directory, so t
 the top-level builds and the planted faults share one cache, and a planted fault recompiles only
 the generated files whose text it changes.
 
+``python3 dv/run_tests.py --seeds 1011-1100`` runs every row that ``--filter`` selects once per
+seed, in place of the seed of its row, and names each run ``row@seed``. CI runs the rows with their
+own seeds, so a seed sweep adds no row to the lists.
+
+The random rows were swept on CfgSmall and CfgSmallIo with ``--jobs 2``. Every checker failure of the io
+rows was a gap of the reference model, each where the design kept to the Interface Specification:
+io writes whose bytes fell into poisoned words, stores into the bytes of a pending io write, io
+writes that an INV dropped with the line, and lines whose failed write-back was not recorded. The
+model was fixed and the failing runs were repeated on it. Four of those seeds are now rows of the
+io list. The io rows on seeds 1001 to 1040 ran before the fixes, and the runs that passed then were
+not repeated. The io_mix_small_2 runs that fail only on their reach count of
+``command_with_error`` show that its write error rate leaves some seeds without such a command,
+and they are not failures of the design or the model.
+
+.. list-table:: Seed sweep
+   :header-rows: 1
+
+   * - rows
+     - configuration
+     - seeds
+     - runs
+     - result
+   * - random_small_1 to 4, random_errors_small
+     - CfgSmall
+     - 1001 to 1100
+     - 500
+     - all pass (seeds 1001 to 1010 before the fixes)
+   * - io_random_small_1 to 4, io_mix_small_1 to 4, random_small_1, random_errors_small
+     - CfgSmallIo
+     - 1001 to 1040
+     - 400
+     - 20 failures on the model gaps, all passing on the fixed model (io_random_small_4 has the
+       arguments of io_random_small_3, so four of them are repeats), and 3 io_mix_small_2 runs
+       (seeds 1008, 1016 and 1022) that never reach a maintenance command with a write-back error
+   * - io_random_small_1 to 3, io_mix_small_1 to 4, random_small_1, random_errors_small
+     - CfgSmallIo
+     - 1041 to 1055
+     - 135
+     - 132 pass, and 3 io_mix_small_2 runs (seeds 1045, 1047 and 1055) that never reach a
+       maintenance command with a write-back error
+
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree in ``build/mutant_work`` and runs the row's test, which has to fail. A row is found by its text, and
 its line number only chooses among equal lines. A row that survives, runs past the time limit,
 no longer finds its text or does not build fails the run. A unit makefile prints a build FAIL
@@ -47,61 +88,56 @@ they find the objects of the CI builds in the compiler cache.
 Synthesis and layout
 --------------------
 
-The full build was synthesized three times with ``make synth JOBS=2`` or ``JOBS=4``. On the tree
-before the storage moves and timing fixes, with ``SYNTH_MEMORY_MAX_BITS=8320``, it gave 553,343
-cells, 192 macros and a worst slack of -1,079 ps with 4,067 failing endpoints. With the write-back buffer
-lines and the MSHR line data in RAM wrappers and the PART_MSHR, scrub drop and quota fixes, at the
-flow's limit of 4,096 bits and before the maintenance and io units were merged, it gave the 374,624
-cells, 240 macros and -915.5 ps in the table, and the paths below. The MSHR line data is back in
-flops in the tree as it stands (see the known issues). The integrated tree, with maintenance and io
-and with the MSHR line data in flops, was synthesized once with ``make synth JOBS=4 SYNTH_MEMORY_MAX_BITS=8320`` before the last review fixes: 564,482 cells, 216 macros and a worst
-slack of -1,071.3 ps with 2,656 failing endpoints in 3,744 s. Its worst paths are the same two
-unbuffered macro nets, into the tag RAM read address from the S1 arbiter (-1,071.3 ps) and from
-s4_valid_q into the data RAM enables (-293.9 ps), and the MSHR units are 180,128 cells of it,
-because of the line data in flops. Each synthesis run of the full build takes 45 to 95 minutes.
-No synthesis has been run since the full builds went from two to four response slots per core and
-bank, which adds 16 response slots of one response message each over the two banks, nor since
-the tag pipe and MSHR units were split into smaller modules.
+``make synth JOBS=2`` of the full build on this tree gives 447,308 cells and 240 macros (120 data
+RAM, 72 tag RAM and write-back buffer, 48 MSHR line RAM macros) in 3,342 s, with a worst setup
+slack of 245.1 ps before placement and no failing endpoint. The worst path is the write PSLVERR,
+decoded from PADDR in the APB access phase. Inside the block the worst paths start at the tag
+pipe's S1 and S2 op registers and end in the wait pool, the port's round-robin budgets, the token
+buckets and the scrub entries, all with more than 500 ps of slack. ``make synth SYN_BUILD=pnr
+JOBS=2`` gives 239,127 cells, 34 macros and 178.1 ps in 3,212 s.
 
-The data RAM now takes its address, enables and write data from flops that are loaded from the
-S3 decision at the edge into S4, one copy per macro column and one enable flop per macro, kept
-apart by ``keep`` attributes, so the RAM still works at the end of S4 and the hit latency stays at
-9 cycles. ``make synth SYN_TOP=svl2_data JOBS=2`` gives a worst slack of 788.0 ps with no
-failing endpoint (68,857 cells, 60 macros), against -717.1 ps before, and every macro pin of the
-netlist is driven by a flop output: 60 enable flops, 15 write enable flops, 165 address flops and
-576 write data flops. The APB read data and PSLVERR of a read come from flops after one wait
-state, and ``make synth SYN_TOP=svl2_csr JOBS=2`` gives 330.8 ps with no path from PADDR to
-PRDATA (118.0 ps before, on that path). The full build has not been synthesized with these
-changes.
+The earlier runs of the full build missed the clock. The tree before the storage moves and
+timing fixes gave 553,343 cells and -1,079 ps with ``SYNTH_MEMORY_MAX_BITS=8320``. The integrated
+tree with maintenance and io and with the MSHR line data in flops gave 564,482 cells, 216 macros
+and -1,071.3 ps with 2,656 failing endpoints, on two unbuffered macro nets: from the S1 arbiter
+into the tag RAM read address (36 macros per bank) and from ``s4_valid_q`` into the data RAM
+enables (60 macros). A second attempt registered both at the macro pins in a new stage and reached
+-8.6 ps, but it lengthened every access by two cycles and failed fairness_weighted_full, so it was
+not kept. The revision of the RAM pins and the miss path replaced it.
 
-The rest of the revision of the RAM pins and the miss path was written in a first version that is
-not part of this tree, because with it a test that passes here failed.
+In this tree every pin of the data RAM is driven by a flop loaded from the S3 decision at the edge
+into S4, one copy per macro column and one enable flop per macro, kept apart by ``keep``
+attributes, so the RAM still works at the end of S4 and the hit latency stays at 9 cycles. The
+tag pipe chooses its S1 op a cycle ahead of S1, on the port's pick from its registered queue heads
+and on the registered internal candidates, and loads the choice into per-column pin flops of the
+tag RAM at the edge into S1. Every op chosen that way is checked again against S1 to S3, and a
+scrub against S4 as well. The MSHR line data is held in one RAM per beat with staging for the old
+line and the snoop data, and the APB read data comes from a flop after one wait state. ``make
+synth SYN_TOP=svl2_data JOBS=2`` gives 788.0 ps (-717.1 ps before the pin flops), ``SYN_TOP=
+svl2_tagpipe`` 288.1 ps with the tag RAM pins reached 125 to 135 ps after the clock, and
+``SYN_TOP=svl2_csr`` 330.8 ps.
 
-.. list-table:: First versions left out of the tree
+The rest of the revision was written twice on branches and left out of the tree, because a
+figure did not improve or a test that passes here failed.
+
+.. list-table:: Parts of the revision left out of the tree
    :header-rows: 1
 
    * - change
-     - measured
-     - failing test
-   * - S1 choice a cycle ahead of S1, port pick merged into it, tag RAM pins from flops with one
-       copy per macro column
-     - ``make synth SYN_TOP=svl2_tagpipe`` 288.1 ps, macro pins 125 to 135 ps after the clock;
-       hit_latency_full 9 cycles, throughput_full 1.76 lines per cycle, stream figures 0.438 and
-       0.381 because every MSHR pass takes one cycle more
-     - io_wrap_cross_small, an io read returned the old bytes of a line beside a WRAP write
-   * - MSHR line data in one RAM per beat with staging, io bytes merged at read-out, registered
-       io fetch
-     - ``make synth SYN_TOP=svl2_mshr`` 34,752 cells and 12 macros at the flow's 4,096-bit limit
-       (115,456 cells in flops)
-     - alone, io_random_small_3 (the reference model cannot tell an io write into a poisoned
-       line from no write); with the S1 choice above, io_random_full (a grant with poison on
-       every word where none was expected)
-   * - fill forwarding with the grant at the first beat
-     - stream_dirty_full 0.394, isolation_pipelined_full 26 cycles
-     - io_mix_full_2, a grant without the poison of a line whose write-back had failed
-   * - AR of a miss at allocation with a dirty victim, early credits that name an MSHR
+     - first attempt
+     - second attempt
+   * - fill forwarding with the grant at the first beat, deferred to the install without a grant
+       entry and response slot
+     - stream_dirty_full 0.394, isolation_pipelined_full 26 cycles; io_mix_full_2 lost a
+       poison, which a reference-model gap explained
+     - stream_dirty_full 0.380 against 0.438 without it (2,871 RETRYs against none, because the
+       MSHR keeps its lock until the install and the cores' next misses come earlier),
+       isolation_pipelined_full 24 cycles; io_mix_small_2 failed
+   * - AR of a miss at allocation with a dirty victim, early credits that name a busy MSHR whose
+       fill has arrived
      - stream figures unchanged (0.444, 0.392), the early credits never fired
-     - none, but its new cover points are not reached, so the coverage report would fail
+     - stream_retry_full 0.400 (MSHR life 69 cycles at p50), stream_dirty_full 0.438,
+       isolation_pipelined_full 31 cycles; io_random_small_4 and io_mix_small_2 failed
 
 ``make pnr`` lays out the pnr build one unit at a time. Each unit of ``PNR_UNITS`` in
 ``syn/syn.mk`` is its own top at the pnr parameters, with the one flow configuration
@@ -398,8 +434,10 @@ The bank proofs drive one ``svl2_bank`` (tag pipe, replacement, MSHRs, wait pool
 port queues and an abstract memory close it. They follow the Interface Specification (sections
 Rules for the L1, Grants and acknowledges, Snoops and Memory master). Lines come from six
 addresses, three per set, so that two ways overflow. Each L1 keeps at most one read-class and
-one write transaction open, may drop a clean line or write an E line silently at any time, and
-answers snoops from the line's state, with a WriteBack in flight counted as modified. The
+one write transaction open, may drop a clean line or write an E line silently at any time
+except on the line of its open read (rule 4 of the Interface Specification keeps a line whose
+CleanUnique is outstanding), and answers snoops from the line's state, with a WriteBack in
+flight counted as modified. The
 memory answers only reads that it took, may answer a fill with an error, and has one
 write-back buffer. The port follows the bank's handshake as svl2_port_bank_arb does. It offers
 an operation only on a set that no op in S1 to S3 holds, a read only with a free grant entry and
@@ -424,7 +462,7 @@ that a port added to a unit stops the proof instead of becoming a free input.
    * - one transaction per line: no two MSHRs lock one line, request or victim
        (``one_transaction_per_line_a``)
      - bank_prove
-     - smtbmc yices, k-induction with 40 lemmas
+     - smtbmc yices, k-induction with 48 lemmas
      - unbounded (k = 3)
      - pass
    * - the directory is consistent (``dir_consistent_a``)
@@ -448,23 +486,25 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - unbounded (k = 3)
      - pass
    * - single writer: no other core holds a line that a core holds in E or M
-       (``single_writer_a``), and the E or M holder is the recorded exclusive owner or has        its victim snoop due (``owner_recorded_a``)
-     - bank
-     - abc bmc3
-     - 28
-     - pass, bounded only
+       (``single_writer_a``), and the E or M holder is the recorded exclusive owner or has
+       its victim snoop due (``owner_recorded_a``)
+     - bank_prove
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - pass
    * - inclusion: every line an L1 holds has its presence bit or an MSHR victim record with
        its snoop due (``inclusion_a``)
-     - bank
-     - abc bmc3
-     - 28
-     - pass, bounded only
+     - bank_prove
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - pass
    * - nothing duplicated: every grant, RETRY and COMP answers an open request of its core,
-       and every CREDIT one RETRY of its partition (``response_expected_a``)
-     - bank
-     - abc bmc3
-     - 28
-     - pass, bounded only
+       every CREDIT one RETRY of its partition, and a dataless grant only a CleanUnique whose
+       L1 still holds the line in S (``response_expected_a``)
+     - bank_prove
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - pass
    * - every write has its outcome and COMP within 6 cycles of its take, one cycle ahead of S1
        (``grant_bound_write_a``), with seven phase lemmas
      - bank_bound_prove.closed
@@ -484,13 +524,30 @@ that a port added to a unit stops the proof instead of becoming a free input.
      - 28
      - pass
 
-``bank`` asserts all nine bank invariants to depth 28, and ``bank_prove`` proves the five in the table unbounded. The lemmas of ``formal/svl2_fv_bank_lemmas.sv`` are assertions proved by the same
-induction, never assumptions on design state: the ops of S1 to S4 and their rows against the
-tag RAM, the pin flops of the tag and data RAMs against S1 and S4, MSHRs against the tag RAM and
-each other, the wait pool, credit reservations and partition
-charges, each core's open transactions, slot and grant entry counts, snoops queued and answered,
-and the abstract memory. The other four invariants need lemmas that tie each line's state in an
-L1 to the snoop answers, keep bits and grants in flight, and the drafted set does not yet close.
+``bank_prove`` proves all nine bank invariants unbounded. ``formal/bank.sby`` asserts the same
+nine to depth 28 with abc bmc3 and is left out of the default list of ``make formal``, because
+the unbounded proof covers it and it alone takes over an hour. The lemmas are assertions proved
+by the same induction, never assumptions on design state. The 40 lemmas of
+``formal/svl2_fv_bank_lemmas.sv`` cover the ops of S1 to S4 and their rows against the tag RAM,
+the pin flops of the tag and data RAMs against S1 and S4, MSHRs against the tag RAM and each
+other, the wait pool, credit reservations and partition charges, each core's open transactions,
+slot and grant entry counts, snoops queued and answered, and the abstract memory.
+
+The eight lemmas of ``formal/svl2_fv_line_lemmas.sv`` tie each line's state in each L1 to the
+directory. They take the state that the L1 will hold once the grant on its way to it is taken
+(a grant counts from S4 to the response slot), and the directory row with the write of S4
+applied, which is the row the tag RAM holds in the next cycle. With these, a line that an L1
+holds is present in the directory or has its victim snoop due, an E or M line is recorded as
+exclusively owned or has its victim snoop due, no other L1 holds it, and neither L1 holds in
+E or M a victim whose snoop is due to both. A snoop answer waiting in the L1, and an answer
+that the snoop unit has taken while the directory still shows the old presence (until the
+completion pass of its MSHR reaches S4), leave the line I, or S when the answer kept it. The other lemmas cover the
+keep bits in the snoop unit, the MSHR and the completion pass, the snoop set of each MSHR (a hit
+snoops the other holders and a miss fills, never both, and the completion pass waits for every
+answer), the directory between a completion pass and its deferred grant (no exclusive owner and
+no holder but the kept ones), the grant table entry of a grant on its way, and the CleanUnique
+line, which stays S until a snoop takes it, so that a dataless grant always finds it there.
+
 The tag RAM registers its pins, so the last write of the reset walk reaches the array in the
 first cycle of ``init_done``. The directory invariants and lemmas are checked from the cycle
 after it, and no op can read the RAM earlier.
@@ -505,14 +562,17 @@ its write, and each counter stops only at the answer to its own request. The pha
 an MSHR pass. The bounds of the MSHR wait, grant, hold and replay phases are not yet proved, and
 neither are reads that went through the wait pool, so the read and credit halves of the bound
 stay open. The write counter counts the time in the bank, not the wait of a parked write for its
-snoop answer before it is offered again.
+snoop answer before it is offered again. Both bound proofs take the lemmas of
+``formal/svl2_fv_bank_lemmas.sv`` only, and remove the four invariants that need the line
+lemmas, which ``bank_prove`` proves.
 
 Each ``bank_reach`` task removes the invariants, asserts that one corner case never happens and
-searches up to depth 32 for the trace that breaks it. Every search uses prompt L1s
+searches for the trace that breaks it, to depth 32, or to depth 40 for the dirty victim and 48
+for the dataless grant. Every search uses prompt L1s
 (``SVL2_FV_PROMPT``), which take every response and snoop in the cycle of its offer and answer as soon as the port can carry the answer, and L1 lines from set 0 only (``SVL2_FV_SET0_LINES``). All but the fill error search also use a prompt memory (``SVL2_FV_PROMPT_MEMORY``) and clean fills (``SVL2_FV_NO_FILL_ERROR``), and all but the RETRY search no refusals (``SVL2_FV_NO_REFUSAL``). The
-bank proof allows all of these choices, so each trace is a run of the bank proof. A task passes
-only when the step of its trace lies within the depth of the bank proof, and a case reached later
-or not at all fails ``make formal``. The reset walk and the memory latency are already at their
+bank proof allows all of these choices, so each trace is a run of the bank proof. Because
+``bank_prove`` is unbounded, a task passes at whatever step its trace is found, and a case that
+is not reached fails ``make formal``. The reset walk and the memory latency are already at their
 minimum, so the step counts come from the bank's own latencies.
 
 .. list-table::
@@ -523,25 +583,28 @@ minimum, so the step counts come from the bank's own latencies.
      - reached in step
    * - a WriteBack completion
      - writeback_completion
-     - 27
+     - 30
    * - a WriteBack racing a snoop
      - writeback_snoop_race
-     - 21
+     - 23
    * - a dataless CleanUnique grant
      - dataless_grant
-     - 38 in a search to depth 44, beyond depth 28 (fails)
+     - 42
    * - a CleanUnique that loses and becomes a ReadUnique
      - clean_unique_lost
-     - not by step 43 of a search to depth 44 (fails)
+     - not by step 31 of a search to depth 32 (fails)
    * - a dirty victim write-back
      - dirty_victim_writeback
-     - 29, beyond depth 28 (fails)
+     - 32
    * - a fill with SLVERR while a secondary miss waits
      - fill_error_with_waiter
-     - 12
+     - 13
    * - a RETRY followed by its CREDIT
      - retry_then_credit
-     - 18
+     - 20
+
+The losing CleanUnique needs two cores to hold the line in S and two snoop rounds after that. A
+search of it to depth 56 was stopped after 24 minutes, with no trace up to step 46.
 
 The unit proofs are unbounded: the snoop unit (grant ordering, grant table, one snoop per
 target), the MSHR unit (free counts, victim lock, one transaction per request line, waiter
@@ -551,16 +614,44 @@ conservation, nothing lost or duplicated) and the quota unit (MSHRs and reservat
 partition never above its ceiling). The snoop proof holds the maintenance victim input low and
 leaves the write-back buffer request of each victim free.
 
-On this tree, ``make formal JOBS=2 FORMAL_PROOFS="snoop mshr wait_pool mem port_link quota"``
-passed the six unit proofs in 53 s, and ``make formal JOBS=2 FORMAL_PROOFS="bank_prove
-bank_bound_prove.closed"`` passed both in 152 s and 184 s, on a machine shared with other
-builds. The bank lemmas include ``lemma_data_pins_a``, which ties the data RAM pin flops to
-the S4 data command; without it the induction of ``lemma_victim_progress_a`` fails once the
-data RAM command is formed in S3. ``bank``, ``bank_bound``, ``bank_bound_prove.bound`` and the ``bank_reach`` searches were
-not run on this tree. They were last run on their own with ``formal/run_proof.sh``
-on the tree just before the tag pipe and MSHR units were split, on a machine loaded to 15 to 18 by other builds. Each further step of ``bank`` about doubles its time:
-depth 24 took 322 s, 26 took 1,173 s and 28 took 3,974 s, so depth 30, which the dirty victim
-needs, would take about four hours. ``bank_bound_prove.bound`` took 38 s to its counterexample, ``bank_bound`` 394 s and the searches 93 to 339 s each. The whole ``make formal`` was not run and would take well over an hour at JOBS=2, most of it the depth-28 ``bank`` run.
+The runs below were made on this tree with ``make formal`` and a list of proofs, at ``JOBS=2``
+(``JOBS=1`` for bank_bound), on an eight-core machine loaded to about 25 by other builds, so
+their times vary from run to run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - result
+     - time
+   * - bank_prove
+     - pass, unbounded (k = 3)
+     - 1,694 s (1,140 s in an earlier run)
+   * - bank_bound_prove.closed
+     - pass, unbounded (k = 3)
+     - 251 s
+   * - bank_bound
+     - pass, depth 28
+     - 168 s
+   * - bank_bound_prove.bound
+     - induction counterexample at ``lemma_hold_phase_a`` (fails)
+     - 38 s
+   * - bank_reach searches
+     - six reached, clean_unique_lost not reached (fails)
+     - 48 s to 156 s each, and 537 s for the dataless grant
+   * - snoop, mshr, wait_pool, mem, port_link, quota
+     - pass, unbounded
+     - 75 s, 25 s, 5 s, 4 s, 7 s and 7 s
+
+Before the line lemmas, ``bank_prove`` proved five invariants in 152 s to 157 s. The bank lemmas
+include ``lemma_data_pins_a``, which ties the data RAM pin flops to the S4 data command, because
+without it the induction of ``lemma_victim_progress_a`` fails once the data RAM command is
+formed in S3. ``bank`` was not run on this tree. It was last run on its own with
+``formal/run_proof.sh`` on the tree just before the tag pipe and MSHR units were split, on a
+machine loaded to 15 to 18 by other builds, and each further step about doubled its time: depth
+24 took 322 s, 26 took 1,173 s and 28 took 3,974 s. Every proof of the default list of
+``make formal`` was run on this tree, in four runs with lists of proofs, but the whole list was
+not run at once.
 
 In simulation, ``dv/tb/svl2_tb_checkers.sv`` binds ``svl2_tb_bank_checker`` to every ``svl2_bank`` in
 the top-level testbench, so the properties above run in every Verilator test at the small and
