@@ -164,11 +164,11 @@ The port is above the 40,000 cells of one layout run, so it is laid out as its c
 (``svl2_port_link``) and bank arbiters (``svl2_port_bank_arb``). The port's own logic around
 them, the snoop response and acknowledge arbiters of each bank with their output registers, is
 not laid out. Neither are the wiring of ``svl2_bank`` and ``svl2_top`` nor ``svl2_cmo_seq``
-(2,758 cells in the pnr synthesis of the whole block), which is not in ``PNR_UNITS``. The units
+(2,704 cells in the pnr synthesis of the whole block), which is not in ``PNR_UNITS``. The units
 synthesized alone on this tree are all below the limit: ``svl2_data`` 29,962 cells,
 ``svl2_mem`` 24,590, ``svl2_csr`` 10,102, ``svl2_port_link`` 7,447 and ``svl2_port_bank_arb``
 2,944. The tag pipe and MSHR units were not synthesized alone at the pnr build, and in the
-whole-block synthesis of an earlier tree they are about 15,200 and 22,000 cells per bank.
+whole-block synthesis they are about 15,600 and 22,000 cells per bank.
 
 The links and bank arbiters have 4,102 ports each, more than the edge of a die sized by their
 cells can hold at the pin spacing of the IO placer (2,312 and 1,412 places), so their die is
@@ -257,9 +257,6 @@ split.
      - 15.9
      - 710.9
      - 32.2
-
-The pnr figures of the README come from ``make synth SYN_BUILD=pnr JOBS=2`` on the integrated
-tree before the io write wait, the maintenance fixes and error injection were added (974 s).
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,
@@ -388,11 +385,8 @@ the unit whose flops, macros or output ports it feeds, and as shared when it fee
      - 237,896
      - 37,610
 
-The block is more than five times the 40,000 cells of one layout run, and the port and both
-data units are above it as well, so ``make pnr`` lays out svl2_csr, svl2_tokens, svl2_quota,
-svl2_credit, svl2_snoop, svl2_mshr, svl2_tagpipe, svl2_data, svl2_mem, svl2_port_bank_arb and
-svl2_port_link one at a time at the pnr sizes, from the one config and SDC. The glue of
-svl2_port, svl2_bank and svl2_top is not laid out.
+The block is more than five times the 40,000 cells of one layout run, so ``make pnr`` lays it
+out unit by unit, as described above.
 
 Coverage
 --------
