@@ -6,6 +6,7 @@ class svl2_tb_axi_read;
   longint accepted;
   longint ready;
   logic [1:0] resp;
+  logic [1:0] beat_resp[2];
   line_data_t data;
 endclass
 
@@ -34,6 +35,8 @@ class svl2_tb_axi_mem;
   int wr_lat_min = 4;
   int wr_lat_max = 20;
   int rd_err_pml = 0;
+  int rd_err_one_pml = 0;
+  int rd_err_beat = -1;
   int wr_err_pml = 0;
   bit hold_ar;
   bit hold_aw;
@@ -212,7 +215,17 @@ class svl2_tb_axi_mem;
     r.ready = now + latency(rd_lat_min, rd_lat_max);
     r.resp = pick_resp(line, 1);
     r.data = memory.read(line);
-    if (r.resp != 2'b00) r.data = r.data ^ {16{32'hdead_beef}};
+    r.beat_resp[0] = r.resp;
+    r.beat_resp[1] = r.resp;
+
+    // an error on one beat only, the other beat OKAY
+    if (r.resp != 2'b00 && rd_err_one_pml != 0 && chance_pml(rd_err_one_pml)) begin
+      int beat = (rd_err_beat >= 0) ? rd_err_beat : int'(chance(50));
+      r.beat_resp[1-beat] = 2'b00;
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (r.beat_resp[b] != 2'b00) r.data[b*256+:256] = r.data[b*256+:256] ^ {8{32'hdead_beef}};
+    end
     model.on_mem_read(line);
     ar_seen.push_back(line);
     reads.push_back(r);
@@ -269,7 +282,8 @@ class svl2_tb_axi_mem;
     if (out_rvalid && in_rready) begin
       if (r_beat == 1) begin
         read_ids.delete(int'(r_burst.id));
-        model.on_fill_done(r_burst.line, r_burst.resp);
+        model.on_fill_done(r_burst.line, (r_burst.beat_resp[0] != 2'b00) ? r_burst.beat_resp[0] :
+                                                                            r_burst.beat_resp[1]);
         r_burst = null;
         r_beat = 0;
       end else begin
@@ -294,7 +308,7 @@ class svl2_tb_axi_mem;
     if (r_burst == null || hold_r || !chance(r_valid_pct)) return;
     out_rvalid = 1;
     out_rid = r_burst.id;
-    out_rresp = r_burst.resp;
+    out_rresp = r_burst.beat_resp[r_beat];
     out_rlast = (r_beat == 1);
     out_rdata = r_burst.data[r_beat*256+:256];
   endfunction

@@ -28,6 +28,8 @@ task automatic configure_models();
   mem.wr_lat_min = arg_int("wr_lat_min", 4);
   mem.wr_lat_max = arg_int("wr_lat_max", 30);
   mem.rd_err_pml = arg_int("rd_err", 0);
+  mem.rd_err_one_pml = arg_int("rd_err_one", 0);
+  mem.rd_err_beat = arg_int("rd_err_beat", -1);
   mem.wr_err_pml = arg_int("wr_err", 0);
 endtask
 
