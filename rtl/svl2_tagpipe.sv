@@ -33,7 +33,6 @@ module svl2_tagpipe #(
     // an op that reserves is held while its core lacks a grant entry or response slot, and
     // the offer may change while ready is low. OP_VREAD takes its set from victim_line.
     input  logic                                         mshr_op_valid_i,
-    // fill_err is not used here because a failed fill already arrives with its words poisoned
     /* verilator lint_off UNUSEDSIGNAL */
     input  svl2_pkg::svl2_mshr_op_t                      mshr_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -167,6 +166,7 @@ module svl2_tagpipe #(
     logic                     rsv_rsp;
     logic [Cfg.cores-1:0]     snp_keep;
     logic                     snp_dirty;
+    logic                     fill_err;
     logic [WayBits-1:0]       way;
     logic [MaxWbufIdBits-1:0] wbuf;
     // io
@@ -489,14 +489,25 @@ module svl2_tagpipe #(
       (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
   assign s3_mshr_line = (s3_op_q.kind == OP_FILL || s3_op_q.kind == OP_SNPDONE);
 
+  // The mshr line ram poisons only the beat that carried the error, so a fill with an error
+  // on either beat is poisoned whole here, before the io bytes are merged.
+  svl2_line_t s3_fill_line;
+
+  always_comb begin
+    s3_fill_line = mshr_line_i;
+    if (s3_op_q.kind == OP_FILL && s3_op_q.fill_err) begin
+      s3_fill_line.poison = '1;
+    end
+  end
+
   // the line of s3, which the data ram pins take at the edge into s4
   svl2_line_t s3_line;
 
   always_comb begin
     if (s3_io_merge) begin
-      s3_line = io_merge(s3_line_q.data, s3_strb_q, mshr_line_i);
+      s3_line = io_merge(s3_line_q.data, s3_strb_q, s3_fill_line);
     end else if (s3_mshr_line) begin
-      s3_line = mshr_line_i;
+      s3_line = s3_fill_line;
     end else begin
       s3_line = s3_line_q;
     end

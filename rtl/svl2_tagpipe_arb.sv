@@ -21,7 +21,6 @@ module svl2_tagpipe_arb #(
 
     // mshr unit; OP_VREAD takes its set from victim_line
     input  logic                    mshr_op_valid_i,
-    // fill_err is not used here because a failed fill already arrives with its words poisoned
     /* verilator lint_off UNUSEDSIGNAL */
     input  svl2_pkg::svl2_mshr_op_t mshr_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -172,6 +171,7 @@ module svl2_tagpipe_arb #(
     mshr_cand.is_io = is_io;
     mshr_cand.snp_keep = mshr_op_i.snp_keep[Cfg.cores-1:0];
     mshr_cand.snp_dirty = mshr_op_i.snp_dirty;
+    mshr_cand.fill_err = mshr_op_i.fill_err;
     mshr_cand.way = mshr_op_i.way[WayBits-1:0];
     mshr_cand.wbuf = mshr_op_i.wbuf;
     if (mshr_op_i.kind == OP_REQ && mshr_op_i.req.src == requester_t'(RequesterCmo)) begin

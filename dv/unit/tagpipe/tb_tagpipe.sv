@@ -1452,6 +1452,7 @@ module tb_tagpipe #(
     t.way = int'(m.way);
     t.wbuf = int'(m.wbuf);
     t.data = (m.kind == OP_FILL || m.kind == OP_SNPDONE) ? line : '0;
+    if (m.kind == OP_FILL && m.fill_err) t.data.poison = '1;
     t.is_core = int'(m.req.src) < Cores;
     t.core = int'(m.req.src);
     t.rsv_grant = t.rsv && t.is_core;
@@ -1891,6 +1892,7 @@ module tb_tagpipe #(
           OfferFill: begin
             o.kind = OP_FILL;
             o.rsv  = credits_for(1, c, 1, 1) && ($urandom_range(3) != 0);
+            o.fill_err = ($urandom_range(3) == 0);
           end
           OfferSnpdone: begin
             o.kind = OP_SNPDONE;
