@@ -219,9 +219,8 @@ for units with macros.
    * - ``svl2_mem``
      - second, 3a5a8be
      - clock tree of 4,690 sinks in four buffer levels, with no setup or hold violation left
-       for repair after it, and global routing finished. The run was stopped in the first
-       iteration of detailed routing at about 09:00 UTC, when its shell was closed, so it has
-       no layout report
+       for repair after it, and global routing finished. The run was stopped by hand in the
+       first iteration of detailed routing, so it has no layout report
    * - ``svl2_data``
      - first, 3a5a8be
      - stopped in the power grid (PDN-0179, rows between stacked macros not repaired). The
@@ -234,19 +233,21 @@ for units with macros.
      - stopped in IO placement (PPL-0024, 4,102 pins for 2,312 places)
    * - ``svl2_csr``
      - first, f467d22
-     - stopped in detailed routing at about 09:00 UTC with ``svl2_mem``, when the shell that
-       started both was closed, after the first iteration had left 2,679 violations
+     - stopped by hand in detailed routing with ``svl2_mem``, after the first iteration had
+       left 2,679 violations
 
 The second attempts of ``svl2_port_bank_arb`` and ``svl2_port_link`` (8460839) had not finished
-detailed routing at the time of writing, so they have no layout report either, and no unit of
+detailed routing when this tree was closed, so they have no layout report either, and no unit of
 this tree has been laid out clean. In the bank arbiter the flow's own reports already show a
 setup miss that repair cannot close: -153.9 ps after placement and -99.9 ps after clock tree
 synthesis at the slow corner, with 634 failing endpoints, every bit of ``op_o``. The path
 runs combinationally from ``busy_set_i`` through the set compare, the eligibility of each
 candidate, the winner pick and the select of the 634-bit op to ``op_o``, which goes on to the
 tag pipe's early S1 choice. It takes about 1,100 ps inside the arbiter, against the 950 ps that
-the port delays leave for a path from an input to an output, so it is a long path of the RTL
-and not of the constraints.
+the port delays leave for a path from an input to an output. In the block the same path runs
+from the tag pipe's stage registers through the pick into the tag RAM pin flops and meets the
+clock in ``make synth`` of the full build, so the unit's port delays give it less time than the
+block does. Its slack after placement in the block has not been measured.
 
 On earlier trees, with the port delays measured from the ideal clock, ``svl2_csr``,
 ``svl2_tokens`` (7,554 cells), ``svl2_quota``, ``svl2_credit`` and ``svl2_snoop`` were laid out
