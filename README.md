@@ -63,7 +63,7 @@ OpenROAD flow with the ASAP7 platform. `.ci/run` installs the Debian packages it
 | `make coverage` | the unit tests and the top-level tests of both builds with Verilator line, branch and cover-point coverage, merged and reported per RTL file; the steps of `make ci` without lint, elab and planted faults |
 | `make model` | rumur models of the message protocol with maintenance operations and the io bridge, and of the tag pipe, twelve runs (outside CI, run times in the known issues) |
 | `make model-faults` | applies each planted fault of `model/faults.tsv` to a copy of its run's model, and every copy must fail its run (outside CI) |
-| `make synth` | synthesis and timing of the full build on ASAP7 (outside CI) |
+| `make synth` | synthesis and timing of the full build on ASAP7, with a check that a flop drives every RAM macro pin; `SYN_VARIANT=io` takes the io build and `SYN_BUILD=pnr` the layout build (outside CI) |
 | `make pnr` | layout of the 128 KiB, 8-way build unit by unit, from the units of `PNR_UNITS` in `syn/syn.mk` (outside CI) |
 | `make netlist-check` | an Icarus run of the synthesized netlist of the pnr build from X that checks every control output after reset (`make netlist-xstart`), and the smoke test on that netlist in Verilator (`make netlist-test`), outside CI |
 
