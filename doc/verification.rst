@@ -666,7 +666,7 @@ their times vary from run to run.
      - 48 s to 156 s each, and 537 s for the dataless grant
    * - snoop, mshr, wait_pool, mem, port_link, quota
      - pass, unbounded
-     - 75 s, 25 s, 5 s, 4 s, 7 s and 7 s
+     - 75 s, 25 s, 5 s, 5 s, 7 s and 7 s
 
 Before the line lemmas, ``bank_prove`` proved five invariants in 152 s to 157 s. The bank lemmas
 include ``lemma_data_pins_a``, which ties the data RAM pin flops to the S4 data command, because

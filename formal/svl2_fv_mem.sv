@@ -413,29 +413,45 @@ module svl2_fv_mem (
   assert property (@(posedge clk_i) !rst_ni
       || w_count_q + 2'(u_dut.u_wbuf.b_valid_q) == data_done_count);
 
-  // the data channel walks the sending buffer's two beats
+  // the sending buffer's line sits in one place on its way to W (the queue, a read stage or a
+  // line slot), and only a line slot walks its two beats
   logic [1:0] wq_count;
-  logic w_valid;
-  logic w_last;
+  logic [1:0] rd_valid;
+  logic [1:0] slot_count;
   logic w_beat;
   logic w_state_ok;
-  assign wq_count = u_dut.u_wbuf.u_data.u_wq.count_q;
-  assign w_valid  = u_dut.u_wbuf.u_data.w_valid_q;
-  assign w_last   = u_dut.u_wbuf.u_data.w_last_q;
-  assign w_beat   = u_dut.u_wbuf.u_data.w_beat_q;
+  assign wq_count   = u_dut.u_wbuf.u_data.u_wq.count_q;
+  assign rd_valid   = u_dut.u_wbuf.u_data.rd_valid_q;
+  assign slot_count = u_dut.u_wbuf.u_data.u_lines.count_q;
+  assign w_beat     = u_dut.u_wbuf.u_data.w_beat_q;
   always_comb begin
     if (buf_sending) begin
-      w_state_ok = (wq_count == 2'd1 && !w_valid && !w_beat)
-                   || (wq_count == 2'd1 && w_valid && !w_last && w_beat)
-                   || (wq_count == 2'd0 && w_valid && w_last && !w_beat);
+      w_state_ok = (wq_count == 2'd1 && rd_valid == 2'b00 && slot_count == 2'd0 && !w_beat)
+                   || (wq_count == 2'd0 && rd_valid == 2'b01 && slot_count == 2'd0 && !w_beat)
+                   || (wq_count == 2'd0 && rd_valid == 2'b10 && slot_count == 2'd0 && !w_beat)
+                   || (wq_count == 2'd0 && rd_valid == 2'b00 && slot_count == 2'd1);
     end else begin
-      w_state_ok = wq_count == 2'd0 && !w_valid && !w_beat;
+      w_state_ok = wq_count == 2'd0 && rd_valid == 2'b00 && slot_count == 2'd0 && !w_beat;
     end
+
+    // every reference names the one buffer of this build
     if (wq_count != '0 && u_dut.u_wbuf.u_data.u_wq.storage_q[u_dut.u_wbuf.u_data.u_wq.rd_ptr_q] != '0) begin
       w_state_ok = 1'b0;
     end
-    if (w_valid && u_dut.u_wbuf.u_data.w_ref_q != '0) w_state_ok = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (rd_valid[s] && u_dut.u_wbuf.u_data.rd_ref_q[s] != '0) w_state_ok = 1'b0;
+    end
+    if (slot_count != '0
+        && u_dut.u_wbuf.u_data.u_lines.storage_q[u_dut.u_wbuf.u_data.u_lines.rd_ptr_q].buffer != '0) begin
+      w_state_ok = 1'b0;
+    end
+
+    // pointers agree with the counts
     if (u_dut.u_wbuf.u_data.u_wq.wr_ptr_q != (u_dut.u_wbuf.u_data.u_wq.rd_ptr_q ^ wq_count[0])) begin
+      w_state_ok = 1'b0;
+    end
+    if (u_dut.u_wbuf.u_data.u_lines.wr_ptr_q
+        != (u_dut.u_wbuf.u_data.u_lines.rd_ptr_q ^ slot_count[0])) begin
       w_state_ok = 1'b0;
     end
   end
