@@ -419,10 +419,13 @@ module svl2_tb_sram;
     logic        [Width-1:0] queued_data;
     bit                      issued_write;
     int unsigned             issued_address;
+    logic        [Width-1:0] issued_data;
     bit                      older_write;
     int unsigned             older_address;
+    logic        [Width-1:0] older_data;
     bit                      settled_write;
     int unsigned             settled_address;
+    logic        [Width-1:0] settled_data;
     bit                      in_reset;
     int                      checks;
     int                      stride_checks     [   Strides];
@@ -511,15 +514,21 @@ module svl2_tb_sram;
       if (older_write) begin
         settled_write   = 1'b1;
         settled_address = older_address;
+        settled_data    = older_data;
       end
       if (Pins && !rst_n && !in_reset && issued_write) begin
         known[issued_address] = 1'b0;
-        have_write = settled_write && (settled_address != issued_address);
+        have_write = settled_write;
         last_write = settled_address;
+        if (settled_write) begin
+          expected_mem[settled_address] = settled_data;
+          known[settled_address] = 1'b1;
+        end
       end
       in_reset = !rst_n;
       older_write = issued_write;
       older_address = issued_address;
+      older_data = issued_data;
       issued_write = 1'b0;
 
       // next access pair
@@ -568,6 +577,7 @@ module svl2_tb_sram;
           wr_en = 1'b1;
           issued_write = 1'b1;
           issued_address = write_address;
+          issued_data = wr_data;
           expected_mem[write_address] = wr_data;
           known[write_address] = 1'b1;
           have_write = 1'b1;
