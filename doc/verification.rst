@@ -94,7 +94,11 @@ slack of 245.1 ps before placement and no failing endpoint. The worst path is th
 decoded from PADDR in the APB access phase. Inside the block the worst paths start at the tag
 pipe's S1 and S2 op registers and end in the wait pool, the port's round-robin budgets, the token
 buckets and the scrub entries, all with more than 500 ps of slack. ``make synth SYN_BUILD=pnr
-JOBS=2`` gives 239,127 cells, 34 macros and 178.1 ps in 3,212 s.
+JOBS=2`` gives 239,127 cells, 34 macros and 178.1 ps in 3,212 s, and ``make synth
+SYN_VARIANT=io JOBS=2`` of the io build 635,747 cells, 240 macros and 259.8 ps in 6,012 s, with
+the io write replay path from the bridge's slots through the port into S3 inside it. These three
+runs were made on the tree before the write-back buffer and MSHR line RAMs took their pins from
+flops.
 
 The earlier runs of the full build missed the clock. The tree before the storage moves and
 timing fixes gave 553,343 cells and -1,079 ps with ``SYNTH_MEMORY_MAX_BITS=8320``. The integrated
@@ -231,14 +235,19 @@ for units with macros.
    * - ``svl2_port_link``
      - first, f467d22
      - stopped in IO placement (PPL-0024, 4,102 pins for 2,312 places)
+   * - ``svl2_port_link``
+     - second, 8460839
+     - clean in 4,470 s: 10,606 cells, all 12,283 signal nets routed, no router DRC
+       violation, setup and hold slack of 403.1 ps and 68.3 ps at WC and 696.0 ps and 24.3 ps
+       at BC
    * - ``svl2_csr``
      - first, f467d22
      - stopped by hand in detailed routing with ``svl2_mem``, after the first iteration had
        left 2,679 violations
 
-The second attempts of ``svl2_port_bank_arb`` and ``svl2_port_link`` (8460839) had not finished
-detailed routing when this tree was closed, so they have no layout report either, and no unit of
-this tree has been laid out clean. In the bank arbiter the flow's own reports already show a
+The second attempt of ``svl2_port_bank_arb`` (8460839) had not finished detailed routing when
+this tree was closed, so ``svl2_port_link`` is the only unit of this tree laid out clean. Its
+RTL is the same on this tree as on 8460839. In the bank arbiter the flow's own reports already show a
 setup miss that repair cannot close: -153.9 ps after placement and -99.9 ps after clock tree
 synthesis at the slow corner, with 634 failing endpoints, every bit of ``op_o``. The path
 runs combinationally from ``busy_set_i`` through the set compare, the eligibility of each

@@ -109,9 +109,11 @@ is described in doc/verification.rst.
 | the same in the stream with retries, from the granted request / from its first send | | 74 / 86 cycles, 361 / 657 cycles | `make test`, stream_retry_full |
 | WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 39 cycles | `make test`, spinlock_small and spinlock_full |
 | full build, standard cells and macros | | 447,308 cells, 240 macros | `make synth` |
-| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 245.1 ps, no failing endpoint (-1,071.3 ps before the RAM pin flops) | `make synth` |
+| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 245.1 ps, no failing endpoint, on the tree before the write-back buffer and MSHR line RAM pin flops (-1,071.3 ps before any RAM pin flops) | `make synth` |
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 239,127 cells, 34 macros | `make synth SYN_BUILD=pnr` |
 | pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 178.1 ps, no failing endpoint | `make synth SYN_BUILD=pnr` |
+| io build, standard cells and macros, and worst setup slack at 333 MHz before placement, the io replay path included | 0 ps or more | 635,747 cells, 240 macros, 259.8 ps, no failing endpoint, on the tree before the write-back buffer and MSHR line RAM pin flops | `make synth SYN_VARIANT=io` |
+| svl2_port_link laid out at the pnr build: signal nets routed, router DRC violations, worst setup / hold slack at WC and BC | every net, none, 0 ps or more | 12,283 of 12,283, none, 403.1 / 68.3 ps and 696.0 / 24.3 ps (10,606 cells) | `make pnr-unit SYN_TOP=svl2_port_link` |
 | control outputs of the pnr netlist started from X, reset and 600 cycles after it | every one known | every one known, INIT_DONE read 132 cycles after reset | `make netlist-xstart` |
 | smoke test on the pnr netlist, standard cells as gates from their Liberty functions | passes | passes in 4,369 cycles, as on the RTL | `make netlist-test` |
 | io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
@@ -133,12 +135,11 @@ is described in doc/verification.rst.
 | stream_retry_full | 0.381 lines per cycle against 0.5 after two attempts (0.392 before the S1 choice moved a cycle ahead of S1). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. Early credits that name a busy MSHR whose fill has arrived, written twice with the AR of a miss at allocation and left out of this tree, gave 0.400 with an MSHR life of 69 cycles at p50 (64 would carry 0.5), raised isolation_pipelined_full to 31 cycles and failed two io tests with memory errors |
 | io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
-| io replay data path | the replay of an io write that waited on a lock reads the line and strobes of its bridge slot from the bank's S2 into S3, through the port and a multiplexer over every slot. The path has not been synthesized and is a timing risk at 333 MHz |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | timing | `make synth` of the full build meets 333 MHz before placement (figures above), and its worst path is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
 | RAM pins and miss path | of the revision in the Architecture Reference, this tree has every RAM pin from a flop, the S1 choice a cycle ahead of S1 merged with the port's pick, the MSHR line data in one RAM per beat with staging, the APB read flop with one wait state and the scrub check in S3. Fill forwarding (R16, R18), the AR of a miss at allocation with a dirty victim (R21) and early credits that name an MSHR (R17) are not built. Each was written twice and left out of this tree, for the figures and failures given in the two stream rows (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
-| layout | no unit of this tree has a complete layout, so the release's layout of every unit is not met. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit. On this tree svl2_mem passed clock tree synthesis with no setup or hold violation (its first attempt failed there on hold) and was stopped in detailed routing; svl2_data stopped in the power grid with a 2 um macro halo, and the 5 um halo has not been run; the port links and bank arbiters needed a die sized by their 4,102 ports and were still routing when the tree was closed, and the bank arbiter misses its input-to-output budget by 99.9 ps after clock tree synthesis on the path from `busy_set_i` to `op_o`, which the block times as one cycle from the tag pipe's stage registers to the tag RAM pin flops. svl2_csr, svl2_tokens, svl2_quota, svl2_credit and svl2_snoop were laid out clean on earlier trees; the tag pipe and MSHR units have not been laid out |
+| layout | of this tree only svl2_port_link has a complete layout, clean (figures above), so the release's layout of every unit is not met. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit. On this tree svl2_mem passed clock tree synthesis with no setup or hold violation (its first attempt failed there on hold) and was stopped in detailed routing; svl2_data stopped in the power grid with a 2 um macro halo, and the 5 um halo has not been run; the port links and bank arbiters needed a die sized by their 4,102 ports, the bank arbiter was still routing when the tree was closed, and it misses its input-to-output budget by 99.9 ps after clock tree synthesis on the path from `busy_set_i` to `op_o`, which the block times as one cycle from the tag pipe's stage registers to the tag RAM pin flops. svl2_csr, svl2_tokens, svl2_quota, svl2_credit and svl2_snoop were laid out clean on earlier trees; the tag pipe and MSHR units have not been laid out |
 | netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
 | formal | `make formal` fails and runs outside CI. On the formal build (2 cores, 2 sets, 2 ways, 2 MSHRs) all nine bank invariants are proved unbounded by k-induction at depth 3: single writer, recorded owner, inclusion, responses expected once, one transaction per line, directory consistency, write outcome, snoop after ACK and MSHR ceiling. The write half of the grant bound is proved the same way. The proofs assume two abstract L1s and an abstract memory written from the Interface Specification, cut the data path, hold no bit errors in the RAM and have no maintenance steps or io requests. The read and credit halves of the N = 40 grant bound end with an induction counterexample (`lemma_hold_phase_a`), because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds, and the bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. The losing CleanUnique is not reached by step 31 of its search, nor by step 46 of a stopped deeper one. Nothing is proved above the bank. `bank_prove` took 1,140 to 1,694 s on a loaded machine |
