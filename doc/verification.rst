@@ -88,7 +88,7 @@ they find the objects of the CI builds in the compiler cache.
 Synthesis and layout
 --------------------
 
-``make synth JOBS=2`` of the full build on this tree gives 447,308 cells and 240 macros (120 data
+``make synth JOBS=2`` of the full build gives 447,308 cells and 240 macros (120 data
 RAM, 72 tag RAM and write-back buffer, 48 MSHR line RAM macros) in 3,342 s, with a worst setup
 slack of 245.1 ps before placement and no failing endpoint. The worst path is the write PSLVERR,
 decoded from PADDR in the APB access phase. Inside the block the worst paths start at the tag
