@@ -137,7 +137,7 @@ is described in doc/verification.rst.
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
-| timing | `make synth` of the full build meets 333 MHz before placement (figures above), and its worst path is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
+| timing | `make synth` of the full build and of the io build meet 333 MHz before placement (figures above), on the tree before the write-back buffer and MSHR line RAMs took their pins from flops; with those pin flops the memory unit alone gives 445.9 ps and the MSHR unit alone -601.7 ps, all of it on paths from its inputs through the pass pick to its outputs, which the unit's port delays leave a third of the cycle (`make synth SYN_TOP=svl2_mem` and `SYN_TOP=svl2_mshr`). The worst path of the block is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
 | RAM pins and miss path | of the revision in the Architecture Reference, this tree has every RAM pin from a flop, the S1 choice a cycle ahead of S1 merged with the port's pick, the MSHR line data in one RAM per beat with staging, the APB read flop with one wait state and the scrub check in S3. Fill forwarding (R16, R18), the AR of a miss at allocation with a dirty victim (R21) and early credits that name an MSHR (R17) are not built. Each was written twice and left out of this tree, for the figures and failures given in the two stream rows (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
 | layout | of this tree only svl2_port_link has a complete layout, clean (figures above), so the release's layout of every unit is not met. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit. On this tree svl2_mem passed clock tree synthesis with no setup or hold violation (its first attempt failed there on hold) and was stopped in detailed routing; svl2_data stopped in the power grid with a 2 um macro halo, and the 5 um halo has not been run; the port links and bank arbiters needed a die sized by their 4,102 ports, the bank arbiter was still routing when the tree was closed, and it misses its input-to-output budget by 99.9 ps after clock tree synthesis on the path from `busy_set_i` to `op_o`, which the block times as one cycle from the tag pipe's stage registers to the tag RAM pin flops. svl2_csr, svl2_tokens, svl2_quota, svl2_credit and svl2_snoop were laid out clean on earlier trees; the tag pipe and MSHR units have not been laid out |
 | netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes |
