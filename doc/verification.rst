@@ -235,6 +235,12 @@ for units with macros.
    * - ``svl2_port_link``
      - first, f467d22
      - stopped in IO placement (PPL-0024, 4,102 pins for 2,312 places)
+   * - ``svl2_port_bank_arb``
+     - second, 8460839
+     - routed in 6,184 s: 6,618 cells, all 9,398 signal nets routed, no router DRC violation,
+       hold slack of 73.4 ps at WC and 27.1 ps at BC and setup slack of 424.8 ps at BC, but
+       -83.2 ps of setup slack at WC with 633 failing endpoints, every one a bit of ``op_o``
+       (below)
    * - ``svl2_port_link``
      - second, 8460839
      - clean in 4,470 s: 10,606 cells, all 12,283 signal nets routed, no router DRC
@@ -245,11 +251,10 @@ for units with macros.
      - stopped by hand in detailed routing with ``svl2_mem``, after the first iteration had
        left 2,679 violations
 
-The second attempt of ``svl2_port_bank_arb`` (8460839) had not finished detailed routing when
-this tree was closed, so ``svl2_port_link`` is the only unit of this tree laid out clean. Its
-RTL is the same on this tree as on 8460839. In the bank arbiter the flow's own reports already show a
-setup miss that repair cannot close: -153.9 ps after placement and -99.9 ps after clock tree
-synthesis at the slow corner, with 634 failing endpoints, every bit of ``op_o``. The path
+``svl2_port_link`` is the only unit of this tree laid out clean. The RTL of both port units is
+the same on this tree as on 8460839. In the bank arbiter the flow's own reports already show a
+setup miss that repair cannot close: -153.9 ps after placement, -99.9 ps after clock tree
+synthesis and -83.2 ps after routing at the slow corner, on every bit of ``op_o``. The path
 runs combinationally from ``busy_set_i`` through the set compare, the eligibility of each
 candidate, the winner pick and the select of the 634-bit op to ``op_o``, which goes on to the
 tag pipe's early S1 choice. It takes about 1,100 ps inside the arbiter, against the 950 ps that
