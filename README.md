@@ -121,10 +121,10 @@ is described in doc/verification.rst.
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
 | io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
 | longest wait of an io write on a line that cores 0 and 1 take in turn with ReadUnique | | 62 cycles (CfgSmallIo), 569 cycles (CfgFullIo) | `make test VARIANT=io`, io_write_locked_small and io_write_locked_full |
-| RTL line points hit, both builds | 90% per file and for the block | 99.9% (772 of 773), every file at least 96.4% | `make ci` (coverage report) |
-| RTL branch points hit, both builds | 90% per file and for the block | 99.9% (939 of 940), every file at least 98.1% | `make ci` (coverage report) |
+| RTL line points hit, both builds | 90% per file and for the block | 99.9% (788 of 789), every file at least 96.4% | `make ci` (coverage report) |
+| RTL branch points hit, both builds | 90% per file and for the block | 99.9% (955 of 956), every file at least 98.5% | `make ci` (coverage report) |
 | test plan cover points hit | every point | 130 of 130 | `make ci` (coverage report) |
-| RTL lines and branches, cpu build alone / io build alone | | 99.2% and 96.6% / 99.2% and 98.9% | `make ci` (build reports) |
+| RTL lines and branches, cpu build alone / io build alone | | 98.7% and 96.5% / 99.2% and 99.0% | `make ci` (build reports) |
 
 ## Known issues
 
