@@ -145,4 +145,4 @@ is described in doc/verification.rst.
 | formal | `make formal` fails and runs outside CI. On the formal build (2 cores, 2 sets, 2 ways, 2 MSHRs) all nine bank invariants are proved unbounded by k-induction at depth 3: single writer, recorded owner, inclusion, responses expected once, one transaction per line, directory consistency, write outcome, snoop after ACK and MSHR ceiling. The write half of the grant bound is proved the same way. The proofs assume two abstract L1s and an abstract memory written from the Interface Specification, cut the data path, hold no bit errors in the RAM and have no maintenance steps or io requests. The read and credit halves of the N = 40 grant bound end with an induction counterexample (`lemma_hold_phase_a`), because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds, and the bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. The losing CleanUnique is not reached by step 31 of its search, nor by step 46 of a stopped deeper one. Nothing is proved above the bank. `bank_prove` took 1,140 to 1,694 s on a loaded machine |
 | protocol models | each run must finish within 200 s on a loaded machine. Run one at a time at a load of 21 to 35, every run passed within 138 s. `svl2_protocol_evict` (62 s of CPU) and `svl2_protocol_clean_unique` (54 s) are kept whole and can pass 200 s at a load of 45. `svl2_protocol_clean_unique_evict` leaves out ReadUnique and silent drops, so no run has ReadUnique, CleanUnique and Evict together, and `svl2_protocol_cmo_cores` sends maintenance steps by address only. The maintenance runs are cut to one core with two lines, or several cores on one line, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
 | planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
-| CI time | `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache on an idle eight-core machine, took 2,812 s (46.9 minutes), over the thirty-minute aim: 898 s up to the top-level tests, most of it the unit tests on coverage models, 718 s for the two top-level lists side by side, and about 1,190 s for the coverage report and the 48 planted faults. The planted faults now build with the coverage flags of the CI tests, so they share the compiler cache (M07 and M08 alone took 531 s instead of 1,133 s), but with an empty cache most objects are still built once per fault. `make formal`, which belongs in CI, runs outside it because it fails and its bank proof at depth 28 alone takes over an hour |
+| CI time | `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache on an eight-core machine shared with one synthesis run, took 2,745 s (45.8 minutes), over the thirty-minute aim: 795 s up to the top-level tests, most of it the unit tests on coverage models, then the two top-level lists side by side, the coverage report and the 48 planted faults (44 killed, 2 equivalent, 2 waived). With an empty cache most objects of the planted faults' builds are still built once per fault. `make formal`, which belongs in CI, runs outside it because it fails, and `bank_prove` alone takes 19 to 28 minutes |
