@@ -1238,10 +1238,11 @@ resend does not need, for example because it hits, is released. A credited reque
 line under a transaction keeps its MSHR and token reservation while it waits in the wait pool,
 and it is replayed as a credited request, so it is never answered RETRY.
 
-A retry gate keeps new requests from overtaking retries that wait for a credit. When a
-partition's pending retries in a bank have waited 32 cycles without a credit, the bank gives no
-MSHR, wait entry or token to that partition's new requests without a credit, and answers them
-RETRY. A new request also gets no wait entry while the credit arbiter is held only by a full
+A retry gate keeps new requests from overtaking retries that wait for a credit. The gate of a
+partition in a bank closes when the partition has had retries pending in that bank and no credit
+there for 32 cycles in a row, and opens with its next credit there. While it is closed, the bank
+gives no MSHR, wait entry or token to that partition's new requests without a credit, and
+answers them RETRY. A new request also gets no wait entry while the credit arbiter is held only by a full
 wait pool.
 
 Way masks and victims
@@ -1342,7 +1343,8 @@ maintenance write-back takes a token from the partition that allocated the line.
    * - Set or way out of range
      - BY SET_WAY with a set at or above ``sets``, a way at or above ``ways`` or a bank at or
        above ``banks``, or BY ADDR with a line address that has bits set from ``pa_bits - 6``
-       upwards. The command does nothing, BUSY is not set, and DONE and ERROR are set together.
+       upwards. CMO_CTRL takes the written value. The command does nothing, BUSY is not set,
+       and DONE and ERROR are set together.
 
 CMO_STATUS shows BUSY from the write of CMO_CTRL until every step has finished and every
 write-back it caused has its B response, and then DONE. The block ends an operation when every
@@ -1689,7 +1691,8 @@ Memory errors
 ~~~~~~~~~~~~~
 
 A fill with SLVERR or DECERR on either beat installs the line with all eight words poisoned and
-grants it with poison. The error is reported once per burst. A write-back answered SLVERR or
+grants it with poison. The error is reported once per burst, with the type of its first failing
+beat. A write-back answered SLVERR or
 DECERR, or carrying a poisoned word, puts the line into the failed-write table of its bank,
 because memory may now hold stale data for it. A write-back that has both a response error and a
 poisoned word reports WB_RESP.
@@ -1781,7 +1784,7 @@ every input is ignored. The outputs go low as soon as ``rst_ni`` falls.
        send its first request in the cycle after it receives a credit. RSP and SNP credit
        pulses from the L1 are counted from the first cycle after reset.
    * - Memory master
-     - Requests start with the first miss. R and B are accepted from the first clock edge after
+     - Requests start with the first miss. RREADY and BREADY rise at the first clock edge after
        reset, although no response can be due.
    * - io slave
      - AWREADY, WREADY and ARREADY stay low until the walk has ended.

@@ -14,7 +14,8 @@ table, a write to a read-only register and a write with a refused value complete
 available before the invalidation walk ends.
 
 The index ``p`` runs over the eight partitions and the index ``c`` over the ports, where ports
-0 to 3 are the cores and port 4 is the io slave.
+0 to 3 are the cores and port 4 is the io slave. PORT_PART[4] and PORT_WEIGHT[4] exist in every
+build.
 
 .. list-table::
    :header-rows: 1
@@ -52,7 +53,8 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - 0
      - [2:0] TYPE of the first error, [8] VALID, [23:16] STICKY, one bit per error type.
        Writing 1 to VALID clears it, and the next error is then captured. Writing 1 to a
-       STICKY bit clears that bit.
+       STICKY bit clears that bit. TYPE, ERR_ADDR_LO and ERR_ADDR_HI keep their values until
+       the next error is captured.
    * - 0x018
      - ERR_ADDR_LO
      - RO
@@ -125,8 +127,8 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - PART_WAYS[p]
      - RW
      - all ways
-     - [15:0] ways in which partition ``p`` may allocate. Bits above the last way are
-       ignored. A value with no existing way set is refused.
+     - [15:0] ways in which partition ``p`` may allocate. Bits above the last way read as
+       zero and ignore writes. A value with no existing way set is refused.
    * - 0x120 + 4p
      - PART_MSHR[p]
      - RW
@@ -139,8 +141,9 @@ The index ``p`` runs over the eight partitions and the index ``c`` over the port
      - RW
      - 256, 64
      - [8:0] TOKENS, memory lines per 256 cycles (0 to 256), [31:16] BURST, the bucket's
-       capacity in lines (at least 1). With TOKENS 0 the partition's misses and the credits of
-       its core and io retries wait until TOKENS is raised; its maintenance steps do not.
+       capacity in lines (at least 1). A value with TOKENS above 256 or BURST 0 is refused.
+       With TOKENS 0 the partition's misses and the credits of its core and io retries wait
+       until TOKENS is raised; its maintenance steps do not.
    * - 0x180 + 4p
      - PART_OCC[p]
      - RO

@@ -96,15 +96,15 @@ is described in doc/verification.rst.
 | unloaded hit latency, REQ flit to first RSP beat | 12 cycles or fewer | 9 cycles | `make test`, hit_latency_full |
 | aggregate throughput under random hits, four cores | at least 0.9 lines per cycle | 1.76 lines per cycle | `make test`, throughput_full |
 | partition 0 hit latency p99 while cores 1 to 3 stream, one hit at a time | 20 cycles or fewer | 13 cycles (9 solo) | `make test`, isolation_full |
-| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight | 20 cycles or fewer | 26 cycles (14 solo) | `make test`, isolation_pipelined_full |
+| partition 0 hit latency p99 while cores 1 to 3 stream, eight hits in flight, read in sequence, four in each bank | 20 cycles or fewer | 26 cycles (14 solo) | `make test`, isolation_pipelined_full |
 | partition 0 evictions by other partitions, misses against the solo run | none, equal | none, 1024 = 1024 | `make test`, isolation_full |
 | maintenance steps per bank, CLEAN of everything on an idle full build | at most one pipe slot in eight | one step in 8.06 cycles, 65,540 cycles for 8,192 steps per bank | `make test`, cmo_full and cmo_rate_full |
 | core request slots of bank 0 lost while a CLEAN of everything runs under hits | at most one in eight | 0.124 per cycle | `make test`, cmo_rate_full |
 | memory lines per partition, weights 4:2:1:1, 16 misses in flight per core | within 5% of share | 0.011% | `make test`, fairness_weighted_full |
 | the same with 24 misses in flight per core | within 5% of share | 0.013% | `make test`, fairness_weighted_deep_full |
 | memory lines per partition, equal weights | within 3% of share | 0.008% | `make test`, fairness_equal_full |
-| streaming dirty misses, four cores | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
-| streaming misses with retries | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
+| streaming dirty misses, four cores with 8 in flight each, each core stores to every line it reads and keeps it until the L2 recalls it | 0.5 lines per cycle | 0.438 | `make test`, stream_dirty_full |
+| streaming misses with retries, clean reads, 32 in flight per core | 0.5 lines per cycle | 0.381 | `make test`, stream_retry_full |
 | miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 71 / 71 cycles | `make test`, stream_dirty_full |
 | the same in the stream with retries, from the granted request / from its first send | | 74 / 86 cycles, 361 / 657 cycles | `make test`, stream_retry_full |
 | WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 39 cycles | `make test`, spinlock_small and spinlock_full |
@@ -130,8 +130,8 @@ is described in doc/verification.rst.
 
 | item | reason |
 |---|---|
-| isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (14 solo). The test's stage printout puts the extra wait in the port queue (16 cycles at p99 from REQ to the offer, 3 solo) and 4 cycles at p99 from the offer to S1, and counts 1,433 cycles in which core 0's read head lost the port's pick to another core's read and 574 in which its pick was not taken by S1. It was 23 cycles before the S1 choice moved a cycle ahead of S1. Earlier attempts gave 24 cycles (PORT_WEIGHT[0] = 8), 22 (with a port loss limit of 1) and, for an arbiter that takes a core's write or read in one weighted turn, no change; four response slots per core and bank brought it from 27 to 23. The remaining wait is S1's share between the port and the MSHR and credit passes of the streams, and the port's weighted turn among the reads of four cores |
-| stream_dirty_full | 0.438 lines per cycle against 0.5 after two attempts (0.444 before the S1 choice moved a cycle ahead of S1, which gives every MSHR pass one more cycle from its offer to S2). Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 71 cycles at 50 cycles of memory latency. Fill forwarding, written twice and left out of this tree, gave 0.394 and 0.380: the MSHR keeps its lock until the install, so forwarding does not shorten the MSHR's life and only brings each core's next misses earlier, into a bank whose MSHRs are all busy (2,871 RETRYs against none) |
+| isolation_pipelined_full | partition 0's hit latency p99 is 26 cycles against 20 when core 0 keeps eight hits in flight while cores 1 to 3 stream (14 solo). Core 0 reads its resident lines in sequence, alternating banks, so four of its hits are in flight in each bank. The figure holds for that pattern only. With hits drawn at random, more than four can fall in one bank, and the later ones also wait for a grant entry (four per core and bank), which no listed test measures. The test's stage printout puts the extra wait in the port queue (16 cycles at p99 from REQ to the offer, 3 solo) and 4 cycles at p99 from the offer to S1, and counts 1,433 cycles in which core 0's read head lost the port's pick to another core's read and 574 in which its pick was not taken by S1. It was 23 cycles before the S1 choice moved a cycle ahead of S1. Earlier attempts gave 24 cycles (PORT_WEIGHT[0] = 8), 22 (with a port loss limit of 1) and, for an arbiter that takes a core's write or read in one weighted turn, no change; four response slots per core and bank brought it from 27 to 23. The remaining wait is S1's share between the port and the MSHR and credit passes of the streams, and the port's weighted turn among the reads of four cores |
+| stream_dirty_full | 0.438 lines per cycle against 0.5 after two attempts, with each core storing to every line it reads and keeping it until the L2 recalls it (0.444 before the S1 choice moved a cycle ahead of S1, which gives every MSHR pass one more cycle from its offer to S2). Each core keeps 8 transactions open, so the rate is 32 lines over a miss round trip of about 71 cycles at 50 cycles of memory latency. Fill forwarding, written twice and left out of this tree, gave 0.394 and 0.380: the MSHR keeps its lock until the install, so forwarding does not shorten the MSHR's life and only brings each core's next misses earlier, into a bank whose MSHRs are all busy (2,871 RETRYs against none) |
 | stream_retry_full | 0.381 lines per cycle against 0.5 after two attempts (0.392 before the S1 choice moved a cycle ahead of S1). An MSHR reserved for a credit stays unused for about 15 cycles while the CREDIT goes to the L1 and the resend comes back, on top of the round trip of stream_dirty_full. Early credits that name a busy MSHR whose fill has arrived, written twice with the AR of a miss at allocation and left out of this tree, gave 0.400 with an MSHR life of 69 cycles at p50 (64 would carry 0.5), raised isolation_pipelined_full to 31 cycles and failed two io tests with memory errors |
 | io ordering | the io slave returns R bursts and B responses in the order their addresses were accepted, so a burst that misses holds back later bursts of other IDs |
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
