@@ -66,11 +66,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # no adder map: the platform one places HAxp5 cells, which its own don't-use list excludes
 export ADDER_MAP_FILE =
 
-# The port's links and bank arbiters have about 4,100 ports each, which a die sized by their
-# cells cannot hold at the pin spacing of the IO placer, so their die is sized by the ports.
+# The port's links and bank arbiters have about 4,100 ports each, and the tag pipe about
+# 4,800, which a die sized by their cells cannot hold at the pin spacing of the IO placer, so
+# their die is sized by the ports.
 ifneq ($(filter svl2_port_link svl2_port_bank_arb,$(SVL2_TOP)),)
   export DIE_AREA = 0 0 110 110
   export CORE_AREA = 2 2 108 108
+else ifeq ($(SVL2_TOP),svl2_tagpipe)
+  export DIE_AREA = 0 0 130 130
+  export CORE_AREA = 2 2 128 128
 else
   export CORE_UTILIZATION = 40
   export CORE_ASPECT_RATIO = 1

@@ -118,3 +118,8 @@ foreach corner {WC BC} {
   report_checks -path_delay min -corner $corner -group_path_count 5 -digits 1
 }
 sta::redirect_file_end
+
+# a layout that is not clean fails the step, after both reports are written
+if {!$clean} {
+  exit 1
+}

@@ -46,27 +46,38 @@ synth-timing:
 # layout of the pnr build, unit by unit, because the whole block is far above the 40,000
 # cells of one layout run; each unit is its own top at the pnr parameters, from the same config
 # and SDC. The port is laid out as its links and bank arbiters, because it is above the limit
-# as one unit. Runs for hours and never in ci; PNR_UNITS=svl2_csr runs one unit.
-PNR_UNITS ?= svl2_csr svl2_tokens svl2_quota svl2_credit svl2_snoop svl2_mshr svl2_tagpipe \
-  svl2_data svl2_mem svl2_port_bank_arb svl2_port_link
+# as one unit. Runs for hours and never in ci; PNR_UNITS=svl2_csr runs one unit. Every unit
+# is run, and the target fails at the end if any of them failed or is not clean.
+PNR_UNITS ?= svl2_csr svl2_cmo_seq svl2_tokens svl2_quota svl2_credit svl2_snoop svl2_mshr \
+  svl2_tagpipe svl2_data svl2_mem svl2_port_bank_arb svl2_port_link
 
 pnr:
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$unit || exit 1; \
-	done
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "layout failed or not clean:$$failed"; exit 1; fi
 
 pnr-unit:
 	@mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) SVL2_BUILD=pnr finish
 	@$(MAKE) --no-print-directory pnr-report
 
+# the script exits nonzero for a layout that is not clean, after writing its reports, and for
+# a missing input, before its report is complete
 pnr-report:
-	SVL2_RESULTS=$(SYN_RESULTS)/pnr SVL2_REPORTS=$(SYN_REPORTS)/pnr SVL2_TOP=$(SYN_TOP) \
+	@rm -f $(SYN_DIR)/pnr_$(SYN_TOP).rpt
+	@SVL2_RESULTS=$(SYN_RESULTS)/pnr SVL2_REPORTS=$(SYN_REPORTS)/pnr SVL2_TOP=$(SYN_TOP) \
 	  SVL2_LOGS=$(SYN_WORK)/logs/asap7/$(SYN_TOP)/pnr \
 	  SVL2_WC_LIBS="$(call syn_libs,pnr,WC)" SVL2_BC_LIBS="$(call syn_libs,pnr,BC)" \
 	  SVL2_REPORT=$(SYN_DIR)/pnr_$(SYN_TOP).rpt SVL2_PATHS=$(SYN_DIR)/pnr_$(SYN_TOP)_paths.rpt \
 	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_report.tcl \
-	  > $(SYN_DIR)/pnr_$(SYN_TOP).log 2>&1 || { tail -20 $(SYN_DIR)/pnr_$(SYN_TOP).log; exit 1; }
-	@cat $(SYN_DIR)/pnr_$(SYN_TOP).rpt
+	  > $(SYN_DIR)/pnr_$(SYN_TOP).log 2>&1; status=$$?; \
+	if grep -q '^layout' $(SYN_DIR)/pnr_$(SYN_TOP).rpt 2>/dev/null; then \
+	  cat $(SYN_DIR)/pnr_$(SYN_TOP).rpt; \
+	else \
+	  tail -20 $(SYN_DIR)/pnr_$(SYN_TOP).log; \
+	fi; \
+	exit $$status
 
 include syn/netlist.mk
