@@ -27,6 +27,15 @@ make hands it to every Verilator build with the tree as its base directory, so t
 the top-level builds and the planted faults share one cache, and a planted fault recompiles only
 the generated files whose text it changes.
 
+A row of a top-level list gives the test's name, configuration, seed, plusargs and expected
+outcome. The outcome is ``pass``, or ``known <metric>: <reason>`` for a row whose named metric
+misses its limit, with the figures of the Known issues section of the README. A run of a known
+row counts as a known issue only when it ends with its TEST FAILED line and exit status 0, the
+METRIC line of the named metric reads FAIL, and every error of the run is a miss of that metric.
+Any other error, a bank checker finding, an assertion or simulator stop, a run with no verdict, a
+time-out or a missing binary fails the row. A known row that passes counts as passed, and known
+issues are counted apart from the passed and failed tests.
+
 ``python3 dv/run_tests.py --seeds 1011-1100`` runs every row that ``--filter`` selects once per
 seed, in place of the seed of its row, and names each run ``row@seed``. CI runs the rows with their
 own seeds, so a seed sweep adds no row to the lists.

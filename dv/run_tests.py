@@ -22,6 +22,13 @@ SOURCES = ["dv/tb/svl2_tb_pkg.sv", "dv/tb/svl2_tb_top.sv", "dv/tb/svl2_tb_checke
 COVERAGE_SOURCES = ["dv/tb/svl2_tb_cover.sv"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
+# expected field of a known row, naming the metric that misses its limit
+KNOWN_FIELD = re.compile(r"known\s+(?P<metric>\w+)\s*:\s*(?P<reason>\S.*)")
+# simulator and assertion stops, and a runtime warning, none of which a metric miss prints
+STOPPED = re.compile(r"^.*(?:%Error|%Fatal|%Warning|Assertion failed|\$stop|\$fatal|Aborting).*$", re.M)
+# bank checker findings, leaving out the event trace of +checker_trace
+CHECKER = re.compile(r"^\[\d+\] CHECKER bank \d+: (?!rsp core|snp core|snprsp core|op src).*$", re.M)
+
 
 def read_list(path):
     tests = []
@@ -35,13 +42,16 @@ def read_list(path):
         name, config, seed, plusargs, expected = fields
         if config not in CONFIGS["cpu"]:
             sys.exit(f"{path}:{number}: unknown config {config}")
-        known = None
+        known = metric = None
         if expected.startswith("known"):
-            known = expected.partition(":")[2].strip() or "known issue"
+            match = KNOWN_FIELD.fullmatch(expected)
+            if not match:
+                sys.exit(f"{path}:{number}: a known row reads known <metric>: <reason>")
+            metric, known = match.group("metric", "reason")
         elif expected != "pass":
-            sys.exit(f"{path}:{number}: expected outcome must be pass or known: <reason>")
+            sys.exit(f"{path}:{number}: expected outcome must be pass or known <metric>: <reason>")
         tests.append({"name": name, "config": config, "seed": int(seed),
-                      "plusargs": plusargs.split(), "known": known})
+                      "plusargs": plusargs.split(), "known": known, "metric": metric})
     return tests
 
 
@@ -119,6 +129,50 @@ def build(variant, config, build_dir, rtl_list, jobs, coverage):
     return binary, log
 
 
+def known_outcome(text, code, metric):
+    """KNOWN when the run ended on its own and its only errors are misses of the named metric.
+
+    A miss prints METRIC <name> <value> <limit> FAIL and the error "<name> <value> misses its
+    limit <limit>". The testbench closes with TEST FAILED <test> errors=<N> and $finish, which
+    exits with status 0.
+    """
+    verdicts = re.findall(r"^TEST (?:PASSED|FAILED).*$", text, re.M)
+    stopped = STOPPED.search(text)
+    if not verdicts:
+        cause = f": {stopped.group(0).strip()}" if stopped else ""
+        return "FAIL", f"no verdict (exit code {code}){cause}"
+    if stopped:
+        return "FAIL", f"simulator message: {stopped.group(0).strip()}"
+    if code != 0:
+        return "FAIL", f"exit code {code} after {verdicts[-1]}"
+    closing = re.fullmatch(r"TEST FAILED \S+ errors=(\d+)", verdicts[-1])
+    if len(verdicts) > 1 or not closing:
+        return "FAIL", f"unexpected verdict: {' / '.join(verdicts)}"
+    checker = CHECKER.search(text)
+    if checker:
+        return "FAIL", checker.group(0)
+
+    rows = re.findall(rf"^METRIC {re.escape(metric)} \S+ \S+ (\S+)$", text, re.M)
+    if not rows:
+        return "FAIL", f"no METRIC line of {metric}, the known miss"
+    if any(row != "FAIL" for row in rows):
+        return "FAIL", f"{metric}, the known miss, meets its limit"
+    others = re.findall(rf"^METRIC (?!{re.escape(metric)} )\S+ \S+ \S+ FAIL$", text, re.M)
+    if others:
+        return "FAIL", f"another metric misses: {others[0]}"
+
+    errors = re.findall(r"^\[\d+\] ERROR (.*)$", text, re.M)
+    miss = re.compile(rf"{re.escape(metric)} \S+ misses its limit \S+")
+    foreign = [error for error in errors if not miss.fullmatch(error)]
+    if foreign:
+        return "FAIL", f"other errors ({len(foreign)}), first: {foreign[0]}"
+    count = int(closing.group(1))
+    if count != len(errors) or count != len(rows):
+        return "FAIL", (f"errors={count}, with {len(errors)} printed misses of {metric} "
+                        f"and {len(rows)} METRIC lines")
+    return "KNOWN", re.search(rf"^METRIC {re.escape(metric)} .*$", text, re.M).group(0)
+
+
 def run(test, binary, log_dir, timeout, extra, coverage):
     log = log_dir / f"{test['name']}.log"
     seed = test["seed"]
@@ -134,10 +188,14 @@ def run(test, binary, log_dir, timeout, extra, coverage):
         code = result.returncode
     except subprocess.TimeoutExpired:
         return "FAIL", f"timed out after {timeout} s", log
+    except OSError as error:
+        return "FAIL", f"could not start {binary}: {error.strerror}", log
     text = log.read_text(errors="replace")
     metrics = re.findall(r"^(?:METRIC|FIGURE) .*$", text, re.M)
     if re.search(r"^TEST PASSED", text, re.M) and code == 0:
         return "PASS", "; ".join(metrics), log
+    if test["known"]:
+        return (*known_outcome(text, code, test["metric"]), log)
     if re.search(r"^TEST FAILED", text, re.M):
         first = re.search(r"^\[\d+\] ERROR .*$", text, re.M)
         return "FAIL", first.group(0) if first else "failed", log
@@ -201,7 +259,7 @@ def main():
     passed = failed = known = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, verdict, detail, _ in pool.map(job, tests):
-            if test["known"] and verdict == "FAIL":
+            if verdict == "KNOWN":
                 known += 1
                 print(f"KNOWN {test['name']}: known issue ({test['known']}): {detail}")
             elif verdict == "PASS":
@@ -210,7 +268,8 @@ def main():
                 print(f"PASS  {test['name']}{note} {detail}".rstrip())
             else:
                 failed += 1
-                print(f"FAIL  {test['name']}: {detail}")
+                note = f" (listed as a known miss of {test['metric']})" if test["known"] else ""
+                print(f"FAIL  {test['name']}{note}: {detail}")
     if known:
         print(f"{known} known issues, not counted")
     print(f"{passed} passed, {failed} failed")
