@@ -208,6 +208,7 @@ module svl2_csr
       apb_paddr_i == AddrErrAddrLo: rd_data = {err_line_q[25:0], 6'b0};
       apb_paddr_i == AddrErrAddrHi: rd_data[7:0] = err_line_q[33:26];
       apb_paddr_i == AddrEccCorrCount: rd_data = corr_count_q;
+      apb_paddr_i == AddrFailedWrClear: rd_data = '0;
       apb_paddr_i == AddrScrubDropCount: rd_data = scrub_drop_count_q;
       apb_paddr_i == AddrEccInject: begin
         rd_data[0] = ecc_inject_q.arm;

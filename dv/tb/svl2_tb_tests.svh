@@ -2197,6 +2197,241 @@ task automatic test_cmo();
   model.retry_count[CmoPart] = int'(status);
 endtask
 
+// one row of the register map: what a read returns after reset, and the bits the map defines
+typedef struct {
+  string name;
+  logic [11:0] addr;
+  logic [31:0] value;
+  logic [31:0] care;
+  bit read_only;
+} map_row_t;
+
+localparam int MapPorts = 5;
+localparam logic [39:0] MapProbeAddr = 40'ha5_a5a5_a5c0;
+
+map_row_t map_rows[$];
+
+function automatic void map_add(string name, logic [11:0] addr, logic [31:0] value,
+                                bit read_only = 0, logic [31:0] care = '1);
+  map_row_t row;
+  row.name = name;
+  row.addr = addr;
+  row.value = value;
+  row.care = care;
+  row.read_only = read_only;
+  map_rows.push_back(row);
+endfunction
+
+function automatic logic [31:0] map_ways();
+  return 32'((1 << Cfg.ways) - 1);
+endfunction
+
+// offsets that the map does not list, between and after its rows
+function automatic logic [11:0] map_hole(int index);
+  case (index)
+    0: return 12'h00c;
+    1: return 12'h054;
+    2: return 12'h05c;
+    3: return 12'h074;
+    4: return 12'h0fc;
+    5: return 12'h160;
+    6: return 12'h17c;
+    7: return 12'h200;
+    default: return 12'hffc;
+  endcase
+endfunction
+
+function automatic void build_reg_map();
+  logic [31:0] config_value = {3'h0, Cfg.io_enable[0], 4'($clog2(Cfg.sets)), 8'(Cfg.mshrs),
+                               8'(Cfg.ways), 4'(Cfg.banks), 4'(Cfg.cores)};
+  map_rows.delete();
+  map_add("ID", RegId, IdValue, 1);
+  map_add("CONFIG", RegConfig, config_value, 1);
+  map_add("STATUS", RegStatus, 32'h1, 1);
+  map_add("IRQ_ENABLE", RegIrqEnable, 0);
+  map_add("ERR_STATUS", RegErrStatus, 0);
+  map_add("ERR_ADDR_LO", RegErrAddrLo, 0, 1);
+  map_add("ERR_ADDR_HI", RegErrAddrHi, 0, 1);
+  map_add("ECC_CORR_COUNT", RegEccCorrCount, 0);
+  map_add("FAILED_WR_CLEAR", RegFailedWrClear, 0);
+  map_add("SCRUB_DROP_COUNT", RegScrubDropCount, 0);
+  map_add("ECC_INJECT", RegEccInject, 0);
+  map_add("CMO_CTRL", RegCmoCtrl, 0);
+  map_add("CMO_ADDR_LO", RegCmoAddrLo, 0);
+  map_add("CMO_ADDR_HI", RegCmoAddrHi, 0);
+  map_add("CMO_STATUS", RegCmoStatus, 0);
+  for (int c = 0; c < MapPorts; c++) begin
+    map_add($sformatf("PORT_PART[%0d]", c), RegPortPart + 12'(4 * c), 0);
+    map_add($sformatf("PORT_WEIGHT[%0d]", c), RegPortWeight + 12'(4 * c), 32'h1);
+  end
+  for (int p = 0; p < NumParts; p++) begin
+    logic [11:0] offset = 12'(4 * p);
+    map_add($sformatf("PART_WAYS[%0d]", p), RegPartWays + offset, map_ways(), 0);
+    map_add($sformatf("PART_MSHR[%0d]", p), RegPartMshr + offset, 32'(Cfg.mshrs) << 8);
+    map_add($sformatf("PART_BW[%0d]", p), RegPartBw + offset, {16'd64, 16'd256});
+    map_add($sformatf("PART_OCC[%0d]", p), RegPartOcc + offset, 0, 1);
+    map_add($sformatf("PART_MISS[%0d]", p), RegPartMiss + offset, 0, 1);
+    map_add($sformatf("PART_BW_STALL[%0d]", p), RegPartBwStall + offset, 0, 1);
+    map_add($sformatf("PART_RETRY[%0d]", p), RegPartRetry + offset, 0, 1);
+  end
+endfunction
+
+// every listed offset reads its value with PSLVERR low, every hole reads with PSLVERR high
+task automatic check_reg_map(string when, bit in_walk);
+  logic [31:0] value;
+  bit error;
+  foreach (map_rows[i]) begin
+    map_row_t row = map_rows[i];
+    // INIT_DONE is known to be low only while the walk of sets cycles still has a few to run
+    if (in_walk && row.addr == RegStatus) begin
+      row.value = 0;
+      if (cycle - l1[0].reset_end + 4 > Cfg.sets) row.care[0] = 0;
+    end
+    apb_access(0, row.addr, '0, value, error);
+    expect_true(!error && (value & row.care) == (row.value & row.care),
+                $sformatf("%s: %s at 0x%03h reads %08h PSLVERR %0b, expected %08h (mask %08h)",
+                          when, row.name, row.addr, value, error, row.value, row.care));
+  end
+  for (int k = 0; k < 9; k++) begin
+    apb_access(0, map_hole(k), '0, value, error);
+    expect_true(error, $sformatf("%s: read of 0x%03h, outside the map, without PSLVERR", when,
+                                 map_hole(k)));
+  end
+endtask
+
+// a write, then a read of the same offset that must show the map's value
+task automatic write_read_back(logic [11:0] addr, logic [31:0] data, bit refused,
+                               logic [31:0] expected, logic [31:0] care = '1);
+  logic [31:0] value;
+  bit error;
+  string how = "writing";
+  if (refused) how = "the refused write of";
+  apb_write(addr, data, refused);
+  apb_access(0, addr, '0, value, error);
+  expect_true(!error && (value & care) == (expected & care),
+              $sformatf("0x%03h reads %08h PSLVERR %0b after %s %08h, expected %08h (mask %08h)",
+                        addr, value, error, how, data, expected, care));
+endtask
+
+// a CLEAN of a line that no core has touched finds nothing to do and ends with DONE alone
+task automatic probe_cmo(logic [31:0] ctrl, logic [31:0] expected);
+  line_addr_t lines[$];
+  logic [31:0] status;
+  longint start = cycle;
+  lines.push_back(line_addr_t'(MapProbeAddr >> LineOffsetBits));
+  void'(model.get(lines[0]));
+  cmo.start_lines(CMO_CLEAN, lines, 0);
+  write_read_back(RegCmoCtrl, ctrl, 0, expected);
+  do begin
+    apb_read(RegCmoStatus, status);
+  end while (status[0] && cycle - start < 5000 && !abort);
+  expect_true(status == 32'h2,
+              $sformatf("CMO_STATUS reads %08h after CMO_CTRL %08h", status, ctrl));
+  cmo.finish();
+endtask
+
+// the refusal the test intends must also be the one that the shared PART_MSHR rules give
+task automatic map_part_mshr(int part, int min, int max, bit refused);
+  bit accepted;
+  write_part_mshr(part, min, max, accepted, 1);
+  expect_true(accepted == !refused, $sformatf("PART_MSHR[%0d] min %0d max %0d: %s by the model",
+                                              part, min, max, accepted ? "accepted" : "refused"));
+endtask
+
+// every offset of the register map before and after the walk, then writes of each kind
+task automatic test_reg_map();
+  logic [31:0] ways = map_ways();
+  logic [31:0] probe_hi = {24'h0, MapProbeAddr[39:32]};
+  logic [31:0] probe_ctrl = cmo_ctrl(CMO_CLEAN, CMO_BY_ADDR, 5);
+  logic [31:0] value;
+  reset_register_shadow();
+  build_reg_map();
+
+  // during the walk, then after it
+  check_reg_map("in the walk", 1);
+  do begin
+    apb_read(RegStatus, value);
+  end while (!value[0] && cycle - l1[0].reset_end < Cfg.sets + 16);
+  expect_true(value == 1, $sformatf("STATUS reads %08h %0d cycles after reset", value,
+                                    cycle - l1[0].reset_end));
+  check_reg_map("after the walk", 0);
+
+  // read-only registers and holes refuse writes
+  foreach (map_rows[i]) begin
+    map_row_t row = map_rows[i];
+    if (row.read_only) write_read_back(row.addr, ~row.value, 1, row.value, row.care);
+  end
+  for (int k = 0; k < 9; k++) apb_write(map_hole(k), 32'hffff_ffff, 1);
+
+  // single registers
+  write_read_back(RegIrqEnable, 32'hffff_ffff, 0, 32'h1);
+  write_read_back(RegIrqEnable, 32'h0, 0, 32'h0);
+  write_read_back(RegErrStatus, 32'hffff_ffff, 0, 32'h0);
+  write_read_back(RegEccCorrCount, 32'hffff_ffff, 0, 32'h0);
+  write_read_back(RegFailedWrClear, 32'hffff_ffff, 0, 32'h0);
+  model.clear_failed_tables();
+  write_read_back(RegScrubDropCount, 32'hffff_ffff, 0, 32'h0);
+  write_read_back(RegEccInject, 32'hffff_fffe, 0, 32'h0000_3f7e);
+
+  // no data RAM write comes while the block is idle, so ARM stays set until cleared
+  write_read_back(RegEccInject, 32'h0000_2a55, 0, 32'h0000_2a55);
+  write_read_back(RegEccInject, 32'h0, 0, 32'h0);
+  write_read_back(RegCmoStatus, 32'hffff_ffff, 0, 32'h0);
+
+  // maintenance commands and refused ones
+  write_read_back(RegCmoAddrLo, MapProbeAddr[31:0], 0, MapProbeAddr[31:0]);
+  write_read_back(RegCmoAddrHi, 32'hffff_ff00 | probe_hi, 0, probe_hi);
+  probe_cmo(32'hffff_ff80 | probe_ctrl, probe_ctrl);
+  write_read_back(RegCmoCtrl, 32'h3, 1, probe_ctrl);
+  write_read_back(RegCmoCtrl, 32'hc, 1, probe_ctrl);
+  write_read_back(RegCmoCtrl, 32'h7f, 1, probe_ctrl);
+  expect_register(RegCmoStatus, 32'h2, "refused CMO_CTRL writes");
+  write_read_back(RegCmoStatus, 32'h6, 0, 32'h0);
+  probe_cmo(cmo_ctrl(CMO_CLEAN, CMO_BY_ADDR, 0), 32'h0);
+  write_read_back(RegCmoStatus, 32'h6, 0, 32'h0);
+  write_read_back(RegCmoAddrLo, 32'h0, 0, 32'h0);
+  write_read_back(RegCmoAddrHi, 32'h0, 0, 32'h0);
+
+  // ports
+  for (int c = 0; c < MapPorts; c++) begin
+    write_read_back(RegPortPart + 12'(4 * c), 32'hffff_fff8 | 32'(c + 3), 0, 32'(c + 3));
+    write_read_back(RegPortPart + 12'(4 * c), 32'h0, 0, 32'h0);
+    write_read_back(RegPortWeight + 12'(4 * c), 32'hffff_fff0 | 32'(c + 9), 0, 32'(c + 9));
+    write_read_back(RegPortWeight + 12'(4 * c), 32'h1, 0, 32'h1);
+  end
+
+  // partitions
+  for (int p = 0; p < NumParts; p++) begin
+    logic [11:0] offset = 12'(4 * p);
+    logic [31:0] one_way = 32'(1) << (p % Cfg.ways);
+    logic [31:0] tokens = 32'(32 * p + 5);
+    write_read_back(RegPartWays + offset, 32'hffff_0000 | one_way, 0, one_way);
+    write_read_back(RegPartWays + offset, ~ways, 1, one_way);
+    write_read_back(RegPartWays + offset, 32'h0, 1, one_way);
+    write_read_back(RegPartWays + offset, 32'hffff, 0, ways);
+
+    map_part_mshr(p, 1, Cfg.mshrs - 1, 0);
+    map_part_mshr(p, 2, 1, 1);
+    map_part_mshr(p, 0, Cfg.mshrs + 1, 1);
+    map_part_mshr(p, 0, 0, 1);
+    map_part_mshr(p, Cfg.mshrs, Cfg.mshrs, 1);
+    map_part_mshr(p, 0, Cfg.mshrs, 0);
+
+    write_read_back(RegPartBw + offset, {16'(p + 1), 7'h7f, 9'(tokens)}, 0,
+                    {16'(p + 1), 7'h0, 9'(tokens)});
+    write_read_back(RegPartBw + offset, {16'd64, 16'd256}, 0, {16'd64, 16'd256});
+    write_read_back(RegPartBw + offset, {16'd64, 16'd257}, 1, {16'd64, 16'd256});
+    write_read_back(RegPartBw + offset, {16'd0, 16'd128}, 1, {16'd64, 16'd256});
+  end
+
+  // the minimums of two partitions add up past the MSHRs per bank less one
+  map_part_mshr(0, Cfg.mshrs - 1, Cfg.mshrs, 0);
+  map_part_mshr(1, 1, Cfg.mshrs, 1);
+  map_part_mshr(0, 0, Cfg.mshrs, 0);
+
+  check_reg_map("after the writes", 0);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -2228,6 +2463,7 @@ task automatic run_test(string name);
     "reg_traffic": test_reg_traffic();
     "reset_regs": test_reset_regs();
     "cmo": test_cmo();
+    "reg_map": test_reg_map();
     default: begin
       bit found;
       run_cmo_test(name, found);
