@@ -320,7 +320,8 @@ are tabulated in the interface specification, section Request outcomes.
      - Hit, snoop needed
      - Allocate an MSHR (a replay takes over its holder) and send the snoop command. A replay
        whose holder has a ``WAIT_PINNED`` list joins that list instead, or is answered RETRY if
-       no wait entry is free.
+       no wait entry is free. The MSHR unit gives that flag per entry (``closed``), so it also
+       holds the replays of a maintenance entry, which has no request lock.
    * - ``OP_REQ``
      - Miss with a victim way
      - Allocate an MSHR with a fill, write the victim way invalid, move the victim's line,
@@ -709,11 +710,13 @@ MSHR passes and before the credit pass, scrubs and core requests. A step by set 
 the tag of its way in S2, from then on is a step by address, and hits when the way is valid.
 
 S3 decides as follows. A step that misses is answered COMP and changes nothing. A step on a
-locked line waits on the lock holder, or is answered RETRY when no wait entry is free. A step
-with nothing to do is answered COMP. For INV and CLEAN_INV that also invalidates the way in the
-row write. Otherwise the step takes an MSHR after the admission check of a request, needs no
-token, is answered COMP and starts one of the flows below. A replayed step takes over its
-holder's MSHR as a replayed request does.
+locked line waits on the lock holder, or is answered RETRY when no wait entry is free. It waits
+as ``WAIT_PINNED`` when the lock is closed, as a request does. A step with nothing to do is
+answered COMP. For INV and CLEAN_INV that also invalidates the way in the row write. Otherwise
+the step takes an MSHR after the admission check of a request, needs no token, is answered
+COMP and starts one of the flows below. A replayed step takes over its holder's MSHR as a
+replayed request does, and joins the holder's ``WAIT_PINNED`` list instead when the holder is
+closed.
 
 .. list-table:: Work of a maintenance step on a held line
    :header-rows: 1

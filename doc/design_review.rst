@@ -222,9 +222,11 @@ their make target.
        list empties, so the MSHR never frees and the miss waits as long as the stores go on.
      - Progress
      - An MSHR with a pinned waiter is not taken over and takes no new waiters on its line.
-       New requests for the line and waiters that need a transaction queue behind the pinned
-       miss, which waits for one transaction and one replay of each earlier waiter at most.
-     - ``pinned_chain_full``, ``make unit-mshr``, ``make unit-tagpipe`` and the assertions
+       New requests for the line and waiters that need a transaction, maintenance steps and
+       the waiters of a maintenance entry included, queue behind the pinned miss, which waits
+       for one transaction and one replay of each earlier waiter at most.
+     - ``pinned_chain_full``, ``cmo_pinned_*``, ``cmo_pinned_takeover_*``,
+       ``io_cmo_pinned_*``, ``make unit-mshr``, ``make unit-tagpipe`` and the assertions
        ``pinned_no_takeover_a`` and ``pinned_no_line_waiter_a`` in every test
    * - T3
      - Fills, replays and credit passes of three streaming cores win S1 of a bank in most

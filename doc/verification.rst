@@ -76,6 +76,45 @@ and they are not failures of the design or the model.
      - 135
      - 132 pass, and 3 io_mix_small_2 runs (seeds 1045, 1047 and 1055) that never reach a
        maintenance command with a write-back error
+   * - cmo_pinned_random
+     - CfgSmall, CfgFull
+     - 1 to 24 (CfgSmall), 1 to 6 (CfgFull)
+     - 30
+     - all pass. Before the fix of the maintenance steps below, 6 of the 24 CfgSmall seeds and
+       every CfgFull seed tried stopped on an MSHR assertion. Seed 24 never reaches a step on
+       the pinned way, so the rows use seeds 5, 15 and 16, which reach it and failed before
+
+Two faults were found on this tree by probes and fixed. Each has tests that fail on the tree
+before its fix and pass after it.
+
+.. list-table:: Faults fixed on this tree
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - fault
+     - before the fix
+     - tests
+   * - A read of FAILED_WR_CLEAR completed with PSLVERR, because the register file's read
+       decode had no arm for it and its default refused the read.
+     - reg_map_small fails at the first read of 0x024, in the invalidation walk (PSLVERR 1,
+       PRDATA 0), and at each later read of it. Every other offset of the register map reads
+       as the map gives.
+     - ``reg_map_small`` and ``reg_map_full`` in both lists. They read every offset and index
+       of the register map during and after the walk and check holes, read-back and refused
+       writes.
+   * - A maintenance step broke the rule of section Way masks and victims of the Interface
+       Specification. A step that met a closed lock joined it as a line waiter, and a replayed
+       step took over its closed holder. A maintenance entry has no request lock, so its
+       closed flag was never seen, and a line waiter that it replayed took it over while a
+       pinned miss waited for it. The tag pipe now takes the closed flag of every entry from
+       the MSHR unit.
+     - Every ``cmo_pinned`` row stops on ``pinned_no_line_waiter_a`` or
+       ``pinned_no_takeover_a``. ``cmo_pinned_takeover_small`` stops on
+       ``pinned_no_takeover_a`` with only the first half of the fix. Run past the assertion,
+       core 3's read went to memory ahead of the pinned miss. No wrong data was seen.
+     - ``cmo_pinned_*`` and ``cmo_pinned_takeover_*`` in the cpu list, ``io_cmo_pinned_*`` in
+       the io list, and the maintenance step episodes of ``make unit-tagpipe``, which check
+       each outcome of a step in S3 against the unit test's model
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree in ``build/mutant_work`` and runs the row's test, which has to fail. A row is found by its text, and
 its line number only chooses among equal lines. A row that survives, runs past the time limit,

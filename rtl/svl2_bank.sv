@@ -125,6 +125,7 @@ module svl2_bank
   logic [MshrBits-1:0] lock_idx;
   logic lock_victim;
   logic lock_closed;
+  logic [Cfg.mshrs-1:0] mshr_closed;
   logic [$clog2(Cfg.mshrs+1)-1:0] free_mshr_count;
   logic [$clog2(Cfg.wait_entries+1)-1:0] free_wait_count;
   logic [MshrBits-1:0] alloc_idx;
@@ -258,6 +259,7 @@ module svl2_bank
       .lock_idx_i        (lock_idx),
       .lock_victim_i     (lock_victim),
       .lock_closed_i     (lock_closed),
+      .mshr_closed_i     (mshr_closed),
       .free_mshr_count_i (free_mshr_count),
       .free_wait_count_i (free_wait_count),
       .alloc_idx_i       (alloc_idx),
@@ -396,6 +398,7 @@ module svl2_bank
       .lock_idx_o            (lock_idx),
       .lock_victim_o         (lock_victim),
       .lock_closed_o         (lock_closed),
+      .closed_o              (mshr_closed),
       .pin_set_i             (pin_set),
       .pin_ways_o            (pin_ways),
       .pin_holder_o          (pin_holder),

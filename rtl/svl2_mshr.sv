@@ -24,6 +24,7 @@ module svl2_mshr #(
     output logic                 [MshrBits-1:0] lock_idx_o,
     output logic                                lock_victim_o,
     output logic                                lock_closed_o,
+    output logic                 [Cfg.mshrs-1:0] closed_o,
 
     // s2 pin lookup
     input  logic [ SetBits-1:0] pin_set_i,
@@ -567,6 +568,7 @@ module svl2_mshr #(
   end
 
   assign lock_closed_o = |(lock_req_match & closed);
+  assign closed_o = closed;
 
   // pin lookup
   logic [Cfg.mshrs-1:0] pin_match;

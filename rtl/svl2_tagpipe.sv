@@ -45,6 +45,7 @@ module svl2_tagpipe #(
     input  logic                     [     MshrBits-1:0] lock_idx_i,
     input  logic                                         lock_victim_i,
     input  logic                                         lock_closed_i,
+    input  logic                     [    Cfg.mshrs-1:0] mshr_closed_i,
     // the counts must show every s4 command from the next cycle on; alloc_idx_i and
     // grant_free_idx_i are used in s4
     input  logic                     [MshrCountBits-1:0] free_mshr_count_i,
@@ -623,6 +624,7 @@ module svl2_tagpipe #(
       .lock_idx_i     (lock_idx_i),
       .lock_victim_i  (lock_victim_i),
       .lock_closed_i  (lock_closed_i),
+      .own_closed_i   (mshr_closed_i[s3_op_q.mshr]),
       .snp_pending_i  (snp_pending_i),
       .mshr_free_i    (s3_mshr_free),
       .wait_free_i    (s3_wait_free),

@@ -30,6 +30,7 @@ module svl2_tagpipe_decide #(
     input logic [ MshrBits-1:0]                lock_idx_i,
     input logic                                lock_victim_i,
     input logic                                lock_closed_i,
+    input logic                                own_closed_i,
     input logic [Cfg.mshrs-1:0][Cfg.cores-1:0] snp_pending_i,
 
     // admission, with this cycle's s4 taken into account
@@ -85,6 +86,7 @@ module svl2_tagpipe_decide #(
     AdmitServe,
     AdmitStart,
     AdmitWaitLock,
+    AdmitWaitHeld,
     AdmitWaitSet,
     AdmitRetry
   } admit_e;
@@ -94,6 +96,7 @@ module svl2_tagpipe_decide #(
   logic self_present;
   logic locked;
   logic closed;
+  logic held;
   logic parked;
   logic read_shared;
   logic clean_present;
@@ -109,11 +112,14 @@ module svl2_tagpipe_decide #(
   admit_e admit;
 
   // A replay that needs a transaction while its holder is closed queues behind the pinned
-  // waiter, as a request that meets the closed lock does.
+  // waiter, as a request that meets the closed lock does. Maintenance steps follow the same
+  // rule in their own arm.
   function automatic admit_e admit_of(logic served, logic can_start);
     admit_e outcome;
-    if (locked || ((hit_i || victim_ok_i) && !served && replay_i && closed)) begin
+    if (locked) begin
       outcome = wait_free_i ? AdmitWaitLock : AdmitRetry;
+    end else if ((hit_i || victim_ok_i) && !served && held) begin
+      outcome = wait_free_i ? AdmitWaitHeld : AdmitRetry;
     end else if (served) begin
       outcome = AdmitServe;
     end else if (hit_i || victim_ok_i) begin
@@ -149,6 +155,7 @@ module svl2_tagpipe_decide #(
   assign self_present = (way_pres_i & self_i) != '0;
   assign locked = lock_hit_i && !(replay_i && lock_idx_i == mshr_i);
   assign closed = lock_hit_i && !lock_victim_i && lock_closed_i;
+  assign held = replay_i && own_closed_i;
   assign parked = lock_hit_i && ((snp_pending_i[lock_idx_i] & self_i) != '0);
   assign read_shared = (req_op_i == REQ_READ_SHARED);
   assign io_read = (req_op_i == REQ_IO_READ);
@@ -297,10 +304,12 @@ module svl2_tagpipe_decide #(
         if (!hit_i) begin
           rsp_valid_o = 1'b1;
           rsp_op_o = RSP_COMP;
-        end else if (locked) begin
+        end else if (locked || (cmo_work && held)) begin
           if (wait_free_i) begin
             wait_valid_o = 1'b1;
-            wait_kind_o  = lock_victim_i ? WAIT_VICTIM : WAIT_LINE;
+            wait_kind_o  = (locked && lock_victim_i) ? WAIT_VICTIM :
+                (locked && !closed) ? WAIT_LINE : WAIT_PINNED;
+            wait_holder_o = locked ? lock_idx_i : mshr_i;
           end else begin
             rsp_valid_o = 1'b1;
             rsp_op_o = RSP_RETRY;
@@ -381,6 +390,11 @@ module svl2_tagpipe_decide #(
         AdmitWaitLock: begin
           wait_valid_o = 1'b1;
           wait_kind_o  = lock_victim_i ? WAIT_VICTIM : (closed ? WAIT_PINNED : WAIT_LINE);
+        end
+        AdmitWaitHeld: begin
+          wait_valid_o  = 1'b1;
+          wait_kind_o   = WAIT_PINNED;
+          wait_holder_o = mshr_i;
         end
         AdmitWaitSet: begin
           wait_valid_o  = 1'b1;

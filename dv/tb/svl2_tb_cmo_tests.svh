@@ -1059,6 +1059,425 @@ task automatic test_cmo_wb_cause();
   report_case("core_write_back_error_during_maintenance", reached, 1);
 endtask
 
+function automatic bit snoop_held(int core, line_addr_t line);
+  foreach (l1[core].snp_buf[i]) if (l1[core].snp_buf[i].snp.line == line) return 1;
+  return 0;
+endfunction
+
+function automatic bit request_sent(int core, line_addr_t line);
+  svl2_tb_txn t = l1[core].line_rec(line).txn;
+  return t != null && t.sent;
+endfunction
+
+task automatic wait_sent(int core, line_addr_t line, int limit);
+  int waited = 0;
+  while (!request_sent(core, line) && waited < limit && !abort) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
+// Core 1's ReadUnique of line A waits for core 0's answer to its SnpInv, so its MSHR pins way
+// 0, the only way of partition 1. Core 2's miss of partition 1 waits for that MSHR, and a
+// maintenance step by address on A meets A's line lock while the miss waits.
+task automatic test_cmo_pinned();
+  cmo_op_e op = cmo_op_e'(arg_int("cmo_op", 0));
+  int gap = arg_int("pinned_gap", 12);
+  int set = 1;
+  line_addr_t line_a = line_at(0, set, 'h12000);
+  line_addr_t line_b = line_at(0, set, 'h12001);
+  line_addr_t lines[$];
+  logic [31:0] status;
+  longint took;
+  int reached = 0;
+  int waited = 0;
+  int t;
+  int t_owner;
+  int t_pinned;
+  string what = $sformatf("%s by ADDR beside a pinned miss", op_name(op));
+
+  // partition 1 allocates only in way 0, and lines of partition 0 fill the rest of the set
+  apb_write(RegPartWays + 12'h4, 32'h1);
+  for (int k = 0; k < Cfg.ways - 1; k++) begin
+    lines.push_back(line_at(0, set, 'h12010 + k));
+    load_and_evict(3, lines[k]);
+  end
+  wait_quiet(2000);
+
+  // core 0 takes A in E as partition 1 and makes it M
+  set_part(0, 1);
+  t = l1[0].load(line_a, 0);
+  set_part(0, -1);
+  wait_op(0, t);
+  expect_true(l1[0].state_of(line_a) == L1_E, {what, ": line A is not granted E"});
+  t = l1[0].store(line_a, 1, random_word());
+  wait_op(0, t);
+
+  l1[0].snp_hold = 1;
+  t_owner = l1[1].store(line_a, 2, random_word());
+  while (!snoop_held(0, line_a) && waited < 2000 && !abort) begin
+    @(posedge clk);
+    waited++;
+  end
+
+  set_part(2, 1);
+  t_pinned = l1[2].load(line_b, 0);
+  set_part(2, -1);
+  wait_sent(2, line_b, 2000);
+  wait_cycles(gap);
+
+  cmo_by_line(op, line_a, 1, 2);
+  if (snoop_held(0, line_a) && !l1[1].done(t_owner) && !l1[2].done(t_pinned) &&
+      !l1[2].line_rec(line_b).txn.retried && count_lines(mem.ar_seen, line_b) == 0) begin
+    reached = 1;
+  end
+  expect_true(reached == 1, $sformatf(
+              "%s: core 0 %s the snoop of A, core 1 %s, B is %s with %0d reads", what,
+              pick(snoop_held(0, line_a), "holds", "has answered"),
+              pick(l1[1].done(t_owner), "has its grant", "waits"),
+              pick(l1[2].done(t_pinned), "granted", "waiting"), count_lines(mem.ar_seen, line_b)));
+
+  // the step and B both wait for the transaction on A
+  wait_cycles(100);
+  apb_read(RegCmoStatus, status);
+  expect_true(status[0], $sformatf(
+              "%s: CMO_STATUS reads %08h while the transaction on A waits for core 0", what,
+              status));
+  expect_true(!l1[2].done(t_pinned) && count_lines(mem.ar_seen, line_b) == 0, {
+              what, ": B read before the transaction that pins its way ended"});
+  l1[0].snp_hold = 0;
+
+  wait_op(1, t_owner);
+  wait_op(2, t_pinned);
+  cmo_wait(20000, 0, 0, took);
+  if (abort) return;
+  wait_quiet(20000);
+  if (op != CMO_INV) begin
+    expect_true(cmo.memory_current(model.get(line_a)), {
+                what, ": memory does not hold the newest data of A"});
+  end
+  cmo.finish();
+
+  // B took way 0 from A, and the end checks read every line of the set
+  read_back(line_a, 1, what);
+  lines.push_back(line_a);
+  lines.push_back(line_b);
+  l1[0].footprint = lines;
+  report_case("maintenance_step_beside_pinned_miss", reached, 1);
+endtask
+
+// the way masks, the ways where misses of one-way partitions placed lines of the set, and the
+// last memory read of each line of the set
+logic [15:0] pinned_masks[NumParts];
+int pinned_way_of[line_addr_t];
+longint pinned_last_read[line_addr_t];
+bit pinned_in_set[line_addr_t];
+int pinned_reads_seen;
+bit pinned_running;
+bit snoop_delays;
+
+function automatic int single_way(logic [15:0] mask);
+  return ($countones(mask) == 1) ? $clog2(mask) : -1;
+endfunction
+
+// a fill in any way of the mask may have displaced a line whose way was known
+function automatic void forget_ways(logic [15:0] mask);
+  line_addr_t known[$];
+  foreach (pinned_way_of[line]) if (mask[pinned_way_of[line]]) known.push_back(line);
+  foreach (known[i]) pinned_way_of.delete(known[i]);
+endfunction
+
+// the fill goes into a way allowed to one of the requests sent for the line
+function automatic void note_reads();
+  while (pinned_reads_seen < mem.ar_seen.size()) begin
+    line_addr_t line = mem.ar_seen[pinned_reads_seen];
+    svl2_tb_line rec;
+    logic [15:0] mask = '0;
+    pinned_reads_seen++;
+    if (!pinned_in_set.exists(line)) continue;
+    rec = model.get(line);
+    pinned_last_read[line] = cycle;
+    pinned_way_of.delete(line);
+    for (int c = 0; c < Cores; c++) begin
+      if (rec.pending_sent[c]) mask |= pinned_masks[rec.pending_part[c]];
+    end
+    if (mask == '0) mask = '1;
+    forget_ways(mask);
+    if (single_way(mask) >= 0) pinned_way_of[line] = single_way(mask);
+  end
+endfunction
+
+task automatic track_reads();
+  while (pinned_running) begin
+    @(posedge clk);
+    note_reads();
+  end
+endtask
+
+// any other use of the line shows that a miss of it may not be what holds the request
+function automatic bit line_in_use(int requester, line_addr_t line);
+  for (int c = 0; c < Cores; c++) begin
+    if (snoop_held(c, line) || l1[c].state_of(line) != L1_I) return 1;
+    if (c != requester && l1[c].busy(line)) return 1;
+  end
+  return 0;
+endfunction
+
+function automatic bit under_transaction(line_addr_t line);
+  for (int c = 0; c < Cores; c++) begin
+    svl2_tb_txn t = l1[c].line_rec(line).txn;
+    foreach (l1[c].snp_buf[i]) begin
+      if (l1[c].snp_buf[i].snp.line == line && !l1[c].snp_buf[i].snp.id.victim) return 1;
+    end
+    if (t != null && is_read_class(t.op) && t.sent && cycle - t.last_sent >= 8 &&
+        !(t.retried && t.retry_at >= t.last_sent)) begin
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// a read of a one-way partition, not answered and not sent to memory, while another
+// transaction works on the line known to be in its way
+function automatic bit pinned_wait_seen(output line_addr_t holder, output int way);
+  holder = '0;
+  way = -1;
+  for (int c = 0; c < Cores; c++) begin
+    foreach (l1[c].txns[id]) begin
+      svl2_tb_txn t = l1[c].txns[id];
+      int w;
+      if (!is_read_class(t.op) || !t.sent || !pinned_in_set.exists(t.line)) continue;
+      w = single_way(pinned_masks[t.sent_part]);
+      if (w < 0 || cycle - t.last_sent < 16 || (t.retried && t.retry_at >= t.last_sent)) continue;
+      if (pinned_last_read.exists(t.line) && pinned_last_read[t.line] >= t.last_sent) continue;
+      if (pinned_way_of.exists(t.line) || line_in_use(c, t.line)) continue;
+      foreach (pinned_way_of[line]) begin
+        if (pinned_way_of[line] == w && under_transaction(line)) begin
+          holder = line;
+          way = w;
+          return 1;
+        end
+      end
+    end
+  end
+  return 0;
+endfunction
+
+task automatic delay_snoops(int core, int pct, int longest);
+  while (pinned_running && !abort) begin
+    if (snoop_delays && chance(pct)) begin
+      l1[core].snp_hold = 1;
+      wait_cycles($urandom_range(longest, 1));
+      l1[core].snp_hold = 0;
+    end
+    wait_cycles($urandom_range(32, 1));
+  end
+  l1[core].snp_hold = 0;
+endtask
+
+// Four cores on a few lines of one set, with one- and two-way partitions and snoop answers
+// held at random. Maintenance operations by address or by set and way on the set follow one
+// another, each started when a miss of a one-way partition is seen waiting beside a
+// transaction in its way, or after a while without one.
+task automatic test_cmo_pinned_random();
+  int cycles = arg_int("cycles", 20000);
+  int look = arg_int("look", 800);
+  int ops_mask = arg_int("ops", 7);
+  int bank = $urandom_range(Cfg.banks - 1, 0);
+  int set = $urandom_range(Cfg.sets - 1, 0);
+  int count = $urandom_range(arg_int("max_lines", 20), arg_int("min_lines", 8));
+  int span = (Cfg.ways < 4) ? Cfg.ways : 4;
+  int two_way = arg_int("two_way", 20);
+  int rounds = 0;
+  int beside = 0;
+  int on_way = 0;
+  longint start;
+  line_addr_t lines[$];
+
+  for (int k = 0; k < count; k++) begin
+    lines.push_back(line_at(bank, set, 'h13000 + k));
+    pinned_in_set[lines[k]] = 1;
+  end
+
+  // partitions 1 to 4 take one way each and 5 to 7 one or two, and the requests name them;
+  // partition 0 keeps every way for the end checks
+  pinned_masks[0] = 16'((1 << Cfg.ways) - 1);
+  for (int p = 1; p < NumParts; p++) begin
+    int first = (p <= span) ? p - 1 : $urandom_range(span - 1, 0);
+    int second = (p <= span || !chance(two_way)) ? first : (first + 1) % span;
+    pinned_masks[p] = 16'((1 << first) | (1 << second));
+    apb_write(RegPartWays + 12'(4 * p), 32'(pinned_masks[p]));
+  end
+  $display("cmo_pinned_random: bank %0d set %0d, %0d lines, ways %p", bank, set, count,
+           pinned_masks);
+  for (int c = 0; c < Cores; c++) begin
+    l1[c].footprint = lines;
+    l1[c].part_pool.delete();
+    for (int p = 1; p < NumParts; p++) l1[c].part_pool.push_back(part_id_t'(p));
+    l1[c].random_part_pct = arg_int("part_pct", 100);
+  end
+
+  pinned_running = 1;
+  pinned_reads_seen = mem.ar_seen.size();
+  fork
+    track_reads();
+  join_none
+  for (int c = 0; c < Cores; c++) begin
+    fork
+      automatic int core = c;
+      delay_snoops(core, arg_int("hold_pct", 30), arg_int("hold_max", 200));
+    join_none
+  end
+
+  start = cycle;
+  while (cycle - start < cycles && !abort) begin
+    cmo_op_e op;
+    bit by_way = chance(50);
+    int part = $urandom_range(NumParts - 1, 0);
+    int waited = 0;
+    int way;
+    int way_now;
+    bit found;
+    line_addr_t holder;
+    line_addr_t holder_now;
+    line_addr_t targets[$];
+    longint took;
+    do op = cmo_op_e'($urandom_range(2, 0)); while (!ops_mask[int'(op)]);
+    for (int c = 0; c < Cores; c++) begin
+      l1[c].op_pct = arg_int("op", 40);
+      l1[c].store_pct = arg_int("store", 50);
+      l1[c].unique_pct = arg_int("unique", 20);
+      l1[c].drop_pml = arg_int("drop", 40);
+    end
+    snoop_delays = 1;
+    wait_cycles($urandom_range(200, 20));
+
+    found = pinned_wait_seen(holder, way);
+    while (!found && waited < look && !abort) begin
+      @(posedge clk);
+      waited++;
+      found = pinned_wait_seen(holder, way);
+    end
+    if (!found || chance(25)) begin
+      holder = lines[$urandom_range(count - 1, 0)];
+      way = chance(80) ? $urandom_range(span - 1, 0) : $urandom_range(Cfg.ways - 1, 0);
+    end
+
+    // an INV or CLEAN_INV may leave a way empty
+    if (by_way) begin
+      cmo_write_addr(set_way_value(bank, set, way), cmo_addr_hi);
+      cmo.start_set(op, bank, set, 1);
+      if (op != CMO_CLEAN) forget_ways(16'(1 << way));
+    end else begin
+      logic [39:0] addr = 40'(holder) << LineOffsetBits;
+      cmo_write_addr(addr[31:0], {24'h0, addr[39:32]});
+      targets.push_back(holder);
+      cmo.start_lines(op, targets, 1);
+      if (op != CMO_CLEAN) pinned_way_of.delete(holder);
+    end
+    if (pinned_wait_seen(holder_now, way_now)) begin
+      beside++;
+      if (by_way ? way_now == way : holder_now == holder) on_way++;
+    end
+    cmo_write_ctrl(op, by_way ? CMO_BY_SET_WAY : CMO_BY_ADDR, part);
+    rounds++;
+    cmo_wait(40000, 0, 0, took);
+    if (abort) return;
+
+    // The model checks memory after a CLEAN or CLEAN_INV by address, so the traffic drains
+    // first and every write-back of the period reaches memory. The model checks no data after
+    // the other operations, which are closed at once while the traffic goes on.
+    if (!by_way && op != CMO_INV) begin
+      wait_cycles($urandom_range(100, 0));
+      stop_traffic();
+      snoop_delays = 0;
+      wait_quiet(30000);
+    end
+    cmo.finish();
+  end
+  stop_traffic();
+  snoop_delays = 0;
+  wait_quiet(30000);
+  pinned_running = 0;
+  for (int c = 0; c < Cores; c++) l1[c].random_part_pct = 0;
+  report_case("maintenance_beside_pinned_miss", beside, rounds);
+  report_case("maintenance_step_on_pinned_way", on_way, rounds);
+endtask
+
+// Core 0's ReadUnique of line A takes m0 and snoops cores 1 and 2, a CLEAN_INV step and core 3's
+// ReadShared of A queue on m0, and the step takes m0 over. Core 1's miss of partition 1, whose
+// only way is A's way, then waits for m0. Core 3's read needs a transaction of its own when m0
+// replays it, so it must queue behind core 1's miss, whose read goes to memory first.
+task automatic test_cmo_pinned_takeover();
+  line_addr_t line_a = line_at(0, 3, 'h6500);
+  line_addr_t line_b = line_at(0, 3, 'h6501);
+  int reached = 0;
+  int t;
+  int t_owner;
+  int t_reader;
+  int t_pinned;
+  int first_read;
+  int index_a;
+  int index_b;
+  longint took;
+
+  apb_write(RegPartWays + 12'h4, 32'h1);
+  for (int c = 0; c < Cores; c++) l1[c].keep_shared_pct = 100;
+  for (int c = 1; c <= 2; c++) begin
+    t = l1[c].load(line_a, 4);
+    wait_op(c, t);
+  end
+  wait_quiet(2000);
+
+  l1[1].snp_hold = 1;
+  l1[2].snp_hold = 1;
+  t_owner = l1[0].store(line_a, 4, random_word());
+  wait_cycles(100);
+  cmo_by_line(CMO_CLEAN_INV, line_a, 1);
+  wait_cycles(100);
+  t_reader = l1[3].load(line_a, 4);
+  wait_cycles(100);
+
+  // the step takes m0 over after core 0's grant, and core 0 holds the step's SnpInv
+  l1[0].snp_hold = 1;
+  l1[1].snp_hold = 0;
+  l1[2].snp_hold = 0;
+  wait_op(0, t_owner);
+  t = 0;
+  while (!snoop_held(0, line_a) && t < 2000 && !abort) begin
+    @(posedge clk);
+    t++;
+  end
+  first_read = mem.ar_seen.size();
+  set_part(1, 1);
+  t_pinned = l1[1].load(line_b, 0);
+  set_part(1, -1);
+  wait_sent(1, line_b, 2000);
+  wait_cycles(100);
+  if (snoop_held(0, line_a) && !l1[3].done(t_reader) && !l1[1].done(t_pinned) &&
+      count_lines(mem.ar_seen, line_b) == 0) begin
+    reached = 1;
+  end
+  expect_true(reached == 1, "pinned takeover: the step's snoop, core 3's read and the pinned miss are not all waiting");
+  l1[0].snp_hold = 0;
+
+  wait_op(3, t_reader);
+  wait_op(1, t_pinned);
+  index_a = -1;
+  index_b = -1;
+  for (int k = first_read; k < mem.ar_seen.size(); k++) begin
+    if (mem.ar_seen[k] == line_a && index_a < 0) index_a = k;
+    if (mem.ar_seen[k] == line_b && index_b < 0) index_b = k;
+  end
+  $display("pinned takeover: read of B at %0d, read of A at %0d", index_b, index_a);
+  expect_true(index_b >= 0 && index_a >= 0 && index_b < index_a,
+              "pinned takeover: core 3's read of A went to memory before the pinned miss of B");
+  cmo_wait(20000, 0, 0, took);
+  if (!abort) cmo.finish();
+  wait_quiet(20000);
+  report_case("maintenance_entry_with_pinned_waiter", reached, 1);
+endtask
+
 task automatic run_cmo_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -1073,6 +1492,9 @@ task automatic run_cmo_test(input string name, output bit found);
     "cmo_evicting": test_cmo_evicting();
     "cmo_takeover": test_cmo_takeover();
     "cmo_wb_cause": test_cmo_wb_cause();
+    "cmo_pinned": test_cmo_pinned();
+    "cmo_pinned_random": test_cmo_pinned_random();
+    "cmo_pinned_takeover": test_cmo_pinned_takeover();
     default: found = 0;
   endcase
 endtask

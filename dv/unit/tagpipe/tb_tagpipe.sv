@@ -277,6 +277,7 @@ module tb_tagpipe #(
   logic [MshrBits-1:0] lock_idx;
   logic lock_victim;
   logic lock_closed;
+  logic [Mshrs-1:0] mshr_closed;
   logic [MshrCountBits-1:0] free_mshr_count;
   logic [WaitCountBits-1:0] free_wait_count;
   logic [MshrBits-1:0] alloc_idx;
@@ -317,6 +318,11 @@ module tb_tagpipe #(
   logic retry_valid;
   part_id_t retry_part;
   requester_t retry_src;
+  logic cmo_step_valid;
+  svl2_cmo_step_t cmo_step;
+  logic cmo_step_ready;
+  logic cmo_rsp_valid;
+  svl2_cmo_rsp_t cmo_rsp;
 
   svl2_tagpipe #(
       .Cfg (Cfg),
@@ -350,6 +356,7 @@ module tb_tagpipe #(
       .lock_idx_i        (lock_idx),
       .lock_victim_i     (lock_victim),
       .lock_closed_i     (lock_closed),
+      .mshr_closed_i     (mshr_closed),
       .free_mshr_count_i (free_mshr_count),
       .free_wait_count_i (free_wait_count),
       .alloc_idx_i       (alloc_idx),
@@ -395,6 +402,11 @@ module tb_tagpipe #(
       .credit_src_i      (credit_src),
       .credit_ready_o    (credit_ready),
       .credit_requeue_o  (credit_requeue),
+      .cmo_step_valid_i  (cmo_step_valid),
+      .cmo_step_i        (cmo_step),
+      .cmo_step_ready_o  (cmo_step_ready),
+      .cmo_rsp_valid_o   (cmo_rsp_valid),
+      .cmo_rsp_o         (cmo_rsp),
       .adm_s4_o          (adm_s4),
       .adm_s3_o          (adm_s3),
       .io_rsp_ok_o       (),
@@ -474,7 +486,8 @@ module tb_tagpipe #(
     SrcPort,
     SrcScrub,
     SrcMshr,
-    SrcCredit
+    SrcCredit,
+    SrcCmo
   } src_e;
 
   typedef struct {
@@ -596,6 +609,8 @@ module tb_tagpipe #(
   longint mb_fill_at[Mshrs];
   cores_t mb_keep[Mshrs];
   bit mb_sdirty[Mshrs];
+  // a maintenance entry locks its line through the victim lock alone
+  bit mb_cmo[Mshrs];
   svl2_bank_req_t wl_line[Mshrs][$];
   svl2_bank_req_t wl_victim[Mshrs][$];
   svl2_bank_req_t wl_pinned[Mshrs][$];
@@ -647,6 +662,15 @@ module tb_tagpipe #(
   bit pending_ref[Parts];
   bit wait_hold_ref;
   bit offer_credit;
+  bit offer_cmo;
+  svl2_cmo_step_t offer_cmo_step;
+  longint cmo_taken_at;
+  // directed phases: mshr passes played in order, and the s4 rows of every op in order
+  svl2_cmo_step_t cmo_script[$];
+  svl2_mshr_op_t mshr_script[$];
+  int mshr_script_kind[$];
+  int mshr_script_entry[$];
+  string s4_rows[$];
   part_id_t offer_credit_part;
   requester_t offer_credit_src;
 
@@ -694,7 +718,7 @@ module tb_tagpipe #(
     idx = 0;
     victim = 0;
     for (int m = 0; m < Mshrs; m++) begin
-      if (mb_busy[m] && mb_req[m].line == line) begin
+      if (mb_busy[m] && !mb_cmo[m] && mb_req[m].line == line) begin
         hit = 1;
         idx = m;
         return;
@@ -923,11 +947,11 @@ module tb_tagpipe #(
             txn_row_t t;
             bit tfound = 0;
             // a replay whose holder has a pinned waiter queues behind that waiter
-            if (op.replay && lhit && !lvic && holder_closed(lidx)) begin
+            if (op.replay && holder_closed(op.mshr)) begin
               if (wait_free) begin
                 e.wait_valid = 1;
                 e.wkind = WAIT_PINNED;
-                e.wholder = lidx;
+                e.wholder = op.mshr;
                 e.row = {e.row, "_closed_wait"};
                 covered("replay_closed_wait");
               end else begin
@@ -1001,6 +1025,82 @@ module tb_tagpipe #(
           if (e.wait_valid) covered("credited_wait");
           if (e.grant) covered("credited_grant");
           if (e.rsp_valid && e.rsp_op == RSP_RETRY) fail("reference: credited request retried");
+        end
+      end
+
+      // A replayed step that needs a transaction while its holder has a pinned waiter waits
+      // behind that waiter, as a replayed request does.
+      OP_CMO: begin
+        svl2_cmo_txn_t txn;
+        dir_way_t h;
+        bit inval;
+        bit work;
+        bit lock;
+        bit held;
+        txn = svl2_cmo_txn_t'(op.req.txn);
+        inval = (txn.op != CMO_CLEAN);
+        h = row[hit_way];
+        case (txn.op)
+          CMO_CLEAN: work = h.excl || h.dirty;
+          CMO_INV: work = (h.pres != '0);
+          default: work = (h.pres != '0) || h.dirty;
+        endcase
+        lock = lhit && !(op.replay && lidx == op.mshr);
+        held = op.replay && work && holder_closed(op.mshr);
+        e.replay_done = op.replay;
+        e.way = hit ? hit_way : victim;
+        e.entry = row[e.way];
+        e.rsp_valid = 1;
+        e.rsp_op = RSP_COMP;
+        if (!hit) begin
+          e.row = "cmo_miss";
+        end else if ((lock || held) && !wait_free) begin
+          e.rsp_op = RSP_RETRY;
+          e.row = lock ? "cmo_lock_retry" : "cmo_replay_closed_retry";
+        end else if (lock) begin
+          e.rsp_valid = 0;
+          e.wait_valid = 1;
+          e.wholder = lidx;
+          e.wkind = lvic ? WAIT_VICTIM : (holder_closed(lidx) ? WAIT_PINNED : WAIT_LINE);
+          e.row = lvic ? "cmo_lock_wait_victim" :
+              (holder_closed(lidx) ? "cmo_lock_wait_closed" : "cmo_lock_wait");
+        end else if (held) begin
+          e.rsp_valid = 0;
+          e.wait_valid = 1;
+          e.wholder = op.mshr;
+          e.wkind = WAIT_PINNED;
+          e.row = "cmo_replay_closed_wait";
+        end else if (!work) begin
+          e.row = inval ? "cmo_nothing_inval" : "cmo_nothing";
+          if (op.replay && holder_closed(op.mshr)) e.row = {e.row, "_closed"};
+        end else if (part_ok && (op.replay || mshr_free)) begin
+          e.replay_done = 0;
+          e.alloc = !op.replay;
+          e.takeover = op.replay;
+          e.victim_valid = 1;
+          e.victim = h;
+          e.victim.pres = inval ? h.pres : '0;
+          e.victim.dirty = (txn.op != CMO_INV) && h.dirty;
+          e.victim.excl = (txn.op != CMO_INV) && h.excl;
+          e.needs_snoop = !inval && h.excl;
+          e.sop = SNP_SHARED;
+          e.stargets = e.needs_snoop ? h.pres : '0;
+          e.row = op.replay ? "cmo_takeover" : "cmo_alloc";
+        end else begin
+          e.rsp_op = RSP_RETRY;
+          e.row = "cmo_refused";
+        end
+        if (hit && inval && !e.wait_valid && e.rsp_op == RSP_COMP) begin
+          e.upd = 1;
+          e.entry.valid = 0;
+          e.entry.dirty = 0;
+          e.entry.excl = 0;
+          e.entry.pres = '0;
+          e.occ_dec = 1;
+          e.occ_dec_part = h.part;
+        end
+        if (op.credited && e.rsp_valid && e.rsp_op == RSP_RETRY) begin
+          fail("reference: credited step retried");
         end
       end
 
@@ -1153,11 +1253,14 @@ module tb_tagpipe #(
     bit exp_cmd;
     bit exp_snoop;
     bit exp_data;
+    bit cmo_src;
     string tag;
 
     tag = $sformatf("op %0d (%s, %s)", op.id, op.kind.name(), e.row);
+    cmo_src = (op.req.src == requester_t'(RequesterCmo));
     covered(e.row);
-    if (op.src == SrcPort) row_of_line[op.req.line] = e.row;
+    if (op.src == SrcPort || op.src == SrcCmo) row_of_line[op.req.line] = e.row;
+    if (directed) s4_rows.push_back(e.row);
     if (e.takeover) covered("takeover");
 
     idx = e.alloc ? lowest_free_mshr() : op.mshr;
@@ -1249,7 +1352,16 @@ module tb_tagpipe #(
     end
 
     // data command and response
-    exp_data = (e.dkind != DATA_NONE) || e.rsp_valid;
+    exp_data = (e.dkind != DATA_NONE) || (e.rsp_valid && !cmo_src);
+    check(cmo_rsp_valid == (e.rsp_valid && cmo_src), {tag, ": maintenance response valid"});
+    if (e.rsp_valid && cmo_src && cmo_rsp_valid) begin
+      svl2_cmo_txn_t txn = svl2_cmo_txn_t'(op.req.txn);
+      check(
+          cmo_rsp.op == e.rsp_op && cmo_rsp.part == op.req.part && cmo_rsp.cmo == txn.op &&
+            cmo_rsp.line == op.req.line,
+          $sformatf("%s: maintenance response %s, expected %s", tag, cmo_rsp.op.name(),
+                    e.rsp_op.name()));
+    end
     check(data_cmd_valid == exp_data, {tag, ": data command valid"});
     if (exp_data && data_cmd_valid) begin
       check(data_cmd.kind == e.dkind, $sformatf(
@@ -1381,6 +1493,7 @@ module tb_tagpipe #(
       mb_fill_at[idx] = -1;
       mb_keep[idx] = '0;
       mb_sdirty[idx] = 0;
+      mb_cmo[idx] = (op.kind == OP_CMO);
       req_pend[idx] = e.needs_snoop ? e.stargets : '0;
       vic_pend[idx] = e.victim_valid ? e.victim.pres : '0;
     end
@@ -1398,7 +1511,7 @@ module tb_tagpipe #(
         end
         default: ;
       endcase
-      if (op.kind == OP_REQ && op.replay) mb_replaying[op.mshr] = 0;
+      if ((op.kind == OP_REQ || op.kind == OP_CMO) && op.replay) mb_replaying[op.mshr] = 0;
     end
 
     // port: a parked write comes back later
@@ -1447,6 +1560,7 @@ module tb_tagpipe #(
     t.replay = m.replay;
     t.rsv = m.rsv;
     t.credited = (m.kind == OP_REQ) && m.req.credited;
+    if (m.kind == OP_REQ && m.req.src == requester_t'(RequesterCmo)) t.kind = OP_CMO;
     t.keep = m.snp_keep[Cores-1:0];
     t.sdirty = m.snp_dirty;
     t.way = int'(m.way);
@@ -1493,6 +1607,25 @@ module tb_tagpipe #(
     return t;
   endfunction
 
+  function automatic top_t op_from_cmo(svl2_cmo_step_t c);
+    top_t t = top_none();
+    svl2_cmo_txn_t txn;
+    txn = '0;
+    txn.op = c.op;
+    t.valid = 1;
+    t.src = SrcCmo;
+    t.kind = OP_CMO;
+    t.req.src = requester_t'(RequesterCmo);
+    t.req.txn = txn_id_t'(txn);
+    t.req.line = c.line;
+    t.req.part = c.part;
+    t.req.credited = c.credited;
+    t.set = line_set(c.line);
+    t.credited = c.credited;
+    t.fresh = !c.credited;
+    return t;
+  endfunction
+
   function automatic top_t op_from_scrub(int set, int way, svl2_line_t data);
     top_t t = top_none();
     t.valid = 1;
@@ -1535,6 +1668,7 @@ module tb_tagpipe #(
       wl_line[m].delete();
       wl_victim[m].delete();
       wl_pinned[m].delete();
+      mb_cmo[m] = 0;
     end
     ordinary.delete();
     parked.delete();
@@ -1546,10 +1680,17 @@ module tb_tagpipe #(
     hold_mshr = 0;
     hold_wait = 0;
     offer_credit = 0;
+    offer_cmo = 0;
+    cmo_taken_at = -8;
     storm = 0;
     directed = 0;
     model_init = 0;
     script.delete();
+    cmo_script.delete();
+    mshr_script.delete();
+    mshr_script_kind.delete();
+    mshr_script_entry.delete();
+    s4_rows.delete();
     row_of_line.delete();
     stage1 = top_none();
     stage2 = top_none();
@@ -1565,7 +1706,9 @@ module tb_tagpipe #(
   task automatic step();
     top_t accepted;
     bit   take_m;
+    bit   take_cm;
     bit   ok_m;
+    bit   ok_cm;
     bit   ok_c;
     bit   ok_s;
     bit   ok_p;
@@ -1624,7 +1767,7 @@ module tb_tagpipe #(
 
     // what s3 may take, for the credit and token units
     // (a new request that waits behind its partition's retries takes nothing)
-    if (stage3.valid && stage3.kind == OP_REQ && !stage3.credited &&
+    if (stage3.valid && stage3.kind inside {OP_REQ, OP_CMO} && !stage3.credited &&
         !(stage3.fresh && retry_pending[stage3.req.part])) begin
       bit hit3 = 0;
       for (int w = 0; w < Ways; w++) begin
@@ -1633,7 +1776,7 @@ module tb_tagpipe #(
       end
       check(
           adm_s3.alloc && adm_s3.wait_entry == !(stage3.fresh && wait_hold) &&
-            adm_s3.fill == !hit3 &&
+            adm_s3.fill == (!hit3 && stage3.kind == OP_REQ) &&
             adm_s3.part == stage3.req.part,
           "s3 admission hint");
     end else begin
@@ -1646,13 +1789,16 @@ module tb_tagpipe #(
     end else begin
       check(
           !mshr_cmd_valid && !snoop_cmd.valid && !grant_wr_valid && !data_cmd_valid &&
-            !wr_valid && !miss_valid && !retry_valid && adm_s4 == '0,
+            !wr_valid && !miss_valid && !retry_valid && adm_s4 == '0 && !cmo_rsp_valid,
           "s4 output without an op");
     end
 
-    // arbiter: mshr op, then credit pass, then scrub, then port, none on a set in s1 to s3 (a
-    // scrub also waits for s4); after PortLossLimit internal passes in a row the port goes first
+    // arbiter: mshr op, then maintenance step, then credit pass, then scrub, then port, none on
+    // a set in s1 to s3 (a scrub also waits for s4); after PortLossLimit internal passes in a
+    // row the port goes first
     take_m = 0;
+    take_cm = 0;
+    ok_cm = 0;
     take_c = 0;
     take_s = 0;
     take_p = 0;
@@ -1666,6 +1812,10 @@ module tb_tagpipe #(
       ok_m = !set_in_pipe(t.set) && credits_for(t.is_core, t.core, t.rsv_grant, t.rsv_rsp);
       if (!ok_m && set_in_pipe(t.set)) covered("same_set_stall_mshr");
     end
+    if (model_init && offer_cmo) begin
+      top_t t = op_from_cmo(offer_cmo_step);
+      ok_cm = !set_in_pipe(t.set);
+    end
     if (model_init && offer_credit) begin
       top_t t = op_from_credit(offer_credit_part, offer_credit_src);
       ok_c = credits_for(t.is_core, t.core, 0, 1);
@@ -1677,41 +1827,46 @@ module tb_tagpipe #(
     end
     ok_p = port_eligible();
     port_first = port_due && ok_p;
-    if (port_first && (ok_m || ok_c || ok_s)) covered("port_first_after_losses");
+    if (port_first && (ok_m || ok_cm || ok_c || ok_s)) covered("port_first_after_losses");
     take_m = ok_m && !port_first;
-    take_c = ok_c && !ok_m && !port_first;
-    take_s = ok_s && !ok_m && !ok_c && !port_first;
-    take_p = ok_p && (port_first || (!ok_m && !ok_c && !ok_s));
+    take_cm = ok_cm && !ok_m && !port_first;
+    take_c = ok_c && !ok_m && !ok_cm && !port_first;
+    take_s = ok_s && !ok_m && !ok_cm && !ok_c && !port_first;
+    take_p = ok_p && (port_first || (!ok_m && !ok_cm && !ok_c && !ok_s));
     if (take_m) begin
       accepted = op_from_mshr(offer_mshr_op, offer_mshr_line);
       if (accepted.kind == OP_FILL || accepted.kind == OP_SNPDONE) begin
         mshr_line_store[accepted.mshr] = offer_mshr_line;
       end
     end
+    if (take_cm) accepted = op_from_cmo(offer_cmo_step);
     if (take_c) accepted = op_from_credit(offer_credit_part, offer_credit_src);
     if (take_s) accepted = op_from_scrub(offer_scrub_set, offer_scrub_way, offer_scrub_line);
     if (take_p) accepted = op_from_port(offer_port_op);
-    if (model_init && offer_port && !take_m && !take_c && !take_s) begin
+    if (model_init && offer_port && !take_m && !take_cm && !take_c && !take_s) begin
       top_t t = op_from_port(offer_port_op);
       if (!set_in_pipe(t.set) && !take_p) covered("port_held_for_credit");
       if (set_in_pipe(t.set)) covered("same_set_stall_port");
     end
-    if (offer_port && (take_m || take_c || take_s)) covered("port_lost_to_priority");
+    if (offer_port && (take_m || take_cm || take_c || take_s)) covered("port_lost_to_priority");
     if (take_p) port_losses = 0;
-    else if ((take_m || take_c || take_s) && !port_due) port_losses++;
+    else if ((take_m || take_cm || take_c || take_s) && !port_due) port_losses++;
     check(
-        mshr_ready == take_m && credit_ready == take_c && scrub_ready == take_s &&
-          port_ready == (model_init && (port_due || !(ok_m || ok_c || ok_s))),
+        mshr_ready == take_m && cmo_step_ready == take_cm && credit_ready == take_c &&
+          scrub_ready == take_s &&
+          port_ready == (model_init && (port_due || !(ok_m || ok_cm || ok_c || ok_s))),
         $sformatf(
-        "ready mshr/credit/scrub/port %0d%0d%0d%0d, expected %0d%0d%0d%0d",
+        "ready mshr/step/credit/scrub/port %0d%0d%0d%0d%0d, expected %0d%0d%0d%0d%0d",
         mshr_ready,
+        cmo_step_ready,
         credit_ready,
         scrub_ready,
         port_ready,
         take_m,
+        take_cm,
         take_c,
         take_s,
-        model_init && (port_due || !(ok_m || ok_c || ok_s))
+        model_init && (port_due || !(ok_m || ok_cm || ok_c || ok_s))
         ));
     check(credit_requeue == (take_m && accepted.credited), "credited waiter leaves the pool");
     check(
@@ -1730,7 +1885,7 @@ module tb_tagpipe #(
 
     // reservations, acknowledges, response pops
     if (take_m && accepted.credited) hold_wait++;
-    if (take_m || take_c || take_s || take_p) begin
+    if (take_m || take_cm || take_c || take_s || take_p) begin
       accepted.id = op_ids++;
       if ($test$plusargs("trace")) begin
         $display("trace %0d accept %s src %0d line %0h core %0d", cycle, accepted.kind.name(),
@@ -1773,6 +1928,10 @@ module tb_tagpipe #(
       endcase
       offer_mshr = 0;
     end
+    if (take_cm) begin
+      offer_cmo = 0;
+      cmo_taken_at = cycle;
+    end
     if (take_c) offer_credit = 0;
     if (take_s) offer_scrub = 0;
     if (take_p) offer_port = 0;
@@ -1782,7 +1941,7 @@ module tb_tagpipe #(
     stage3 = stage2;
     stage2 = stage1;
     stage1 = top_none();
-    if (take_m || take_c || take_s || take_p) stage1 = accepted;
+    if (take_m || take_cm || take_c || take_s || take_p) stage1 = accepted;
 
     stimulus();
   endtask
@@ -1922,6 +2081,23 @@ module tb_tagpipe #(
         offer_mshr_kind = kinds[pick];
         offer_mshr_entry = m;
       end
+    end
+
+    // directed steps; the sequencer sends at most one step in eight cycles
+    if (directed && !offer_cmo && cmo_script.size() > 0 && cycle >= cmo_taken_at + 8) begin
+      offer_cmo_step = cmo_script.pop_front();
+      offer_cmo = 1;
+    end
+
+    // directed mshr passes
+    if (directed && !offer_mshr && mshr_script.size() > 0) begin
+      int m = mshr_script_entry.pop_front();
+      offer_mshr_op = mshr_script.pop_front();
+      offer_mshr_kind = mshr_script_kind.pop_front();
+      offer_mshr_entry = m;
+      offer_mshr_line = random_line();
+      if (offer_mshr_kind == OfferReplay) offer_mshr_op.req = wl_line[m][0];
+      offer_mshr = 1;
     end
 
     // next port op
@@ -2108,6 +2284,8 @@ module tb_tagpipe #(
     rsv_mshr_count <= MshrCountBits'(reserve_mshr + hold_mshr);
     rsv_wait_count <= WaitCountBits'(reserve_wait + hold_wait);
     credit_valid <= offer_credit;
+    cmo_step_valid <= offer_cmo;
+    cmo_step <= offer_cmo_step;
     credit_part <= offer_credit_part;
     credit_src <= offer_credit_src;
     wait_hold <= wait_hold_ref;
@@ -2132,6 +2310,7 @@ module tb_tagpipe #(
     lock_idx <= MshrBits'(li);
     lock_victim <= lv;
     lock_closed <= lh && !lv && holder_closed(li);
+    for (int m = 0; m < Mshrs; m++) mshr_closed[m] <= holder_closed(m);
   end
 
   always @(posedge clk) begin
@@ -2208,7 +2387,20 @@ module tb_tagpipe #(
       "same_set_stall_mshr",
       "same_set_stall_port",
       "port_held_for_credit",
-      "port_lost_to_priority"
+      "port_lost_to_priority",
+      "cmo_miss",
+      "cmo_lock_wait",
+      "cmo_lock_wait_closed",
+      "cmo_lock_wait_victim",
+      "cmo_lock_retry",
+      "cmo_replay_closed_wait",
+      "cmo_replay_closed_retry",
+      "cmo_nothing",
+      "cmo_nothing_inval",
+      "cmo_nothing_inval_closed",
+      "cmo_takeover",
+      "cmo_alloc",
+      "cmo_refused"
   };
 
   function automatic svl2_port_op_t port_read(int core, req_op_e op, line_addr_t line);
@@ -2229,6 +2421,225 @@ module tb_tagpipe #(
     string got = row_of_line.exists(line) ? row_of_line[line] : "none";
     check(got == want, $sformatf("%s: %s, expected %s", what, got, want));
   endfunction
+
+  // directed maintenance steps
+
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 0;
+    reset_models();
+    directed = 1;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    wait (model_init);
+    idle(2);
+  endtask
+
+  task automatic send_step(cmo_op_e op, line_addr_t line, bit credited);
+    svl2_cmo_step_t c = '0;
+    c.op = op;
+    c.line = line;
+    c.credited = credited;
+    if (credited) begin
+      hold_mshr++;
+      hold_wait++;
+    end
+    cmo_script.push_back(c);
+  endtask
+
+  task automatic send_pass(pipe_kind_e kind, int m);
+    svl2_mshr_op_t o = '0;
+    o.kind = kind;
+    o.mshr = MaxMshrIdBits'(m);
+    o.req = mb_req[m];
+    o.way = 16'(mb_way[m]);
+    o.victim_line = mb_vline[m];
+    o.rsv = 1;
+    o.replay = (kind == OP_REQ);
+    mshr_script.push_back(o);
+    mshr_script_kind.push_back((kind == OP_REQ) ? OfferReplay : OfferFill);
+    mshr_script_entry.push_back(m);
+  endtask
+
+  task automatic expect_s4_row(string want, string what);
+    int waited = 0;
+    string got;
+    while (s4_rows.size() == 0 && waited < 400) begin
+      idle(1);
+      waited++;
+    end
+    if (s4_rows.size() == 0) begin
+      fail($sformatf("%s: no op reached s4, expected %s", what, want));
+      return;
+    end
+    got = s4_rows.pop_front();
+    check(got == want, $sformatf("%s: %s, expected %s", what, got, want));
+  endtask
+
+  // the maintenance entry has ended its victim work and replays its line waiters
+  function automatic void end_victim(int m);
+    vic_pend[m] = '0;
+    req_pend[m] = '0;
+    mb_vlock[m] = 0;
+    mb_done[m] = 1;
+    release_victim_waiters(m);
+  endfunction
+
+  // Core 0 holds line A in E from a fill by entry 0, whose way is the only one of partition 1.
+  // A miss of partition 1 then waits for entry 0 as a pinned miss, and steps on A meet entry 0
+  // before and after it.
+  task automatic run_cmo_directed();
+    line_addr_t line_a;
+    line_addr_t line_b;
+    svl2_port_op_t pinned_miss;
+    svl2_port_op_t pinned_miss_core0;
+    svl2_port_op_t evict;
+
+    line_a = make_line(TagsPerSet + 20, Sets - 1);
+    line_b = make_line(TagsPerSet + 21, Sets - 1);
+    pinned_miss = port_read(1, REQ_READ_SHARED, line_b);
+    pinned_miss.req.part = 1;
+    pinned_miss_core0 = pinned_miss;
+    pinned_miss_core0.req.src = requester_t'(0);
+    evict = port_read(0, REQ_EVICT, line_a);
+    for (int episode = 0; episode < 10; episode++) begin
+      string what = $sformatf("maintenance episode %0d", episode);
+      restart();
+      for (int p = 0; p < Parts; p++) begin
+        part_ways_ref[p] = '1;
+        part_admit_ref[p] = 1;
+        token_ref[p] = 1;
+        pending_ref[p] = 0;
+      end
+      part_ways_ref[1] = ways_t'(1);
+      wait_hold_ref = 0;
+      reserve_wait = 0;
+      reserve_mshr = 0;
+      idle(4);
+
+      script.push_back(port_read(0, REQ_READ_SHARED, line_a));
+      expect_s4_row("miss_alloc", what);
+      if (episode == 1) begin
+        // a line being filled is not yet held
+        send_step(CMO_CLEAN_INV, line_a, 0);
+        expect_s4_row("cmo_miss", what);
+      end
+      send_pass(OP_FILL, 0);
+      expect_s4_row("fill_grant", what);
+
+      case (episode)
+        0: begin
+          // a step queued before the pinned miss is held when it is replayed
+          send_step(CMO_CLEAN, line_a, 0);
+          expect_s4_row("cmo_lock_wait", what);
+          script.push_back(pinned_miss);
+          expect_s4_row("miss_pinned_wait", what);
+          reserve_wait = WaitEntries;
+          send_step(CMO_INV, line_a, 0);
+          expect_s4_row("cmo_lock_retry", what);
+          reserve_wait = 0;
+          send_pass(OP_REQ, 0);
+          expect_s4_row("cmo_replay_closed_wait", what);
+        end
+        1: begin
+          script.push_back(pinned_miss);
+          expect_s4_row("miss_pinned_wait", what);
+          send_step(CMO_CLEAN_INV, line_a, 0);
+          expect_s4_row("cmo_lock_wait_closed", what);
+        end
+        2: begin
+          send_step(CMO_CLEAN, line_a, 0);
+          expect_s4_row("cmo_lock_wait", what);
+          script.push_back(pinned_miss);
+          expect_s4_row("miss_pinned_wait", what);
+          reserve_wait = WaitEntries;
+          send_pass(OP_REQ, 0);
+          expect_s4_row("cmo_replay_closed_retry", what);
+          reserve_wait = 0;
+        end
+        3: begin
+          // with no core present the replayed INV has nothing to do and is served in place
+          script.push_back(evict);
+          expect_s4_row("evict_hit_locked", what);
+          send_step(CMO_INV, line_a, 0);
+          expect_s4_row("cmo_lock_wait", what);
+          script.push_back(pinned_miss);
+          expect_s4_row("miss_pinned_wait", what);
+          send_pass(OP_REQ, 0);
+          expect_s4_row("cmo_nothing_inval_closed", what);
+        end
+        4: begin
+          // a credited step keeps its reservation and is never refused
+          send_step(CMO_CLEAN, line_a, 1);
+          expect_s4_row("cmo_lock_wait", what);
+          script.push_back(pinned_miss);
+          expect_s4_row("miss_pinned_wait", what);
+          send_pass(OP_REQ, 0);
+          expect_s4_row("cmo_replay_closed_wait", what);
+        end
+        5: begin
+          // with no pinned waiter the step takes the entry over and locks A as its victim
+          send_step(CMO_CLEAN, line_a, 0);
+          expect_s4_row("cmo_lock_wait", what);
+          send_pass(OP_REQ, 0);
+          expect_s4_row("cmo_takeover", what);
+          send_step(CMO_CLEAN_INV, line_a, 0);
+          expect_s4_row("cmo_lock_wait_victim", what);
+          script.push_back(port_read(1, REQ_READ_SHARED, line_a));
+          expect_s4_row("req_lock_wait_victim", what);
+        end
+        6: begin
+          mb_busy[0] = 0;
+          script.push_back(evict);
+          expect_s4_row("evict_hit", what);
+          send_step(CMO_CLEAN, line_a, 0);
+          expect_s4_row("cmo_nothing", what);
+          send_step(CMO_INV, line_a, 0);
+          expect_s4_row("cmo_nothing_inval", what);
+          send_step(CMO_CLEAN_INV, line_a, 0);
+          expect_s4_row("cmo_miss", what);
+        end
+        7: begin
+          mb_busy[0] = 0;
+          reserve_mshr = Mshrs;
+          send_step(CMO_CLEAN_INV, line_a, 0);
+          expect_s4_row("cmo_refused", what);
+          reserve_mshr = 0;
+          send_step(CMO_CLEAN_INV, line_a, 0);
+          expect_s4_row("cmo_alloc", what);
+        end
+        8: begin
+          // the maintenance entry's victim lock closes to a new step and is joined as usual
+          mb_busy[0] = 0;
+          send_step(CMO_CLEAN, line_a, 0);
+          expect_s4_row("cmo_alloc", what);
+          script.push_back(pinned_miss);
+          expect_s4_row("miss_pinned_wait", what);
+          send_step(CMO_INV, line_a, 0);
+          expect_s4_row("cmo_lock_wait_victim", what);
+        end
+        default: begin
+          // A request that waited on entry 0 before a step took it over is still a line
+          // waiter of the maintenance entry, which has no request lock. Once the pinned miss
+          // waits for the entry, the request's replay needs a transaction and must queue
+          // behind the pinned miss.
+          send_step(CMO_CLEAN_INV, line_a, 0);
+          expect_s4_row("cmo_lock_wait", what);
+          script.push_back(port_read(1, REQ_READ_SHARED, line_a));
+          expect_s4_row("req_lock_wait", what);
+          send_pass(OP_REQ, 0);
+          expect_s4_row("cmo_takeover", what);
+          script.push_back(pinned_miss_core0);
+          expect_s4_row("miss_pinned_wait", what);
+          end_victim(0);
+          send_pass(OP_REQ, 0);
+          expect_s4_row("miss_closed_wait", what);
+        end
+      endcase
+      idle(8);
+    end
+    restart();
+  endtask
 
   // S3 counts the mshr and the wait entry that S4 takes in the same cycle
   task automatic run_directed();
@@ -2305,6 +2716,7 @@ module tb_tagpipe #(
     reset_at = max_cycles / 2 + $urandom_range(max_cycles / 4);
     repeat (3) @(negedge clk);
     rst_n = 1;
+    run_cmo_directed();
     run_directed();
     wait (cycle >= reset_at);
     @(negedge clk);
