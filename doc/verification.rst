@@ -127,10 +127,10 @@ equivalent. The rows M31 to M48 were drawn with
 ``python3 dv/mutants/draw.py --per-unit 2 --seed 2026`` over the register file, credit, quota, token, replacement, maintenance and io units, as ``dv/mutants/README.md`` records.
 
 ``make ci``, run by ``.ci/run`` on a clean clone with an empty HOME and an empty compiler cache,
-took 2,812 s (46.9 minutes) on an idle eight-core machine: 898 s up to the top-level tests, most
-of it the unit tests on coverage models (753 s), 718 s for the two top-level lists side by side,
-then about 1,190 s for the coverage report and the 48 planted faults (44 killed, 2 proved
-equivalent, 2 waived). The planted faults build with the coverage flags of the CI tests, so that
+took 1,632 s (27.2 minutes) on an eight-core machine that was also running one layout: 431 s up
+to the top-level tests, most of it the unit tests on coverage models (365 s), 591 s for the two
+top-level lists side by side, then about 610 s for the coverage report and the 48 planted faults
+(44 killed, 2 proved equivalent, 2 waived). The planted faults build with the coverage flags of the CI tests, so that
 they find the objects of the CI builds in the compiler cache.
 
 Synthesis and layout
@@ -230,7 +230,9 @@ routed signal nets, the router DRC violations, the flow run time (the sum of the
 the steps) and the worst setup and hold slack at the slow (WC) and fast (BC) corners with
 propagated clocks, and a missing report or log stops it. A unit is clean when every signal net
 is routed, no DRC violation is left and no endpoint has negative setup or hold slack at either
-corner.
+corner. A unit that is not clean fails ``make pnr-report`` and ``make pnr-unit`` after both
+reports are written, and ``make pnr`` runs every unit and then fails, naming the units that
+failed or are not clean.
 
 Every port has a maximum delay of a third of the cycle, and a minimum delay of 100 ps at inputs
 and 0 ps at outputs. These delays are measured from the clock pin of one flop of the unit
@@ -245,22 +247,24 @@ input delay.
 The port is above the 40,000 cells of one layout run, so it is laid out as its core links
 (``svl2_port_link``) and bank arbiters (``svl2_port_bank_arb``). The port's own logic around
 them, the snoop response and acknowledge arbiters of each bank with their output registers, is
-not laid out. Neither are the wiring of ``svl2_bank`` and ``svl2_top`` nor ``svl2_cmo_seq``
-(2,704 cells in the pnr synthesis of the whole block), which is not in ``PNR_UNITS``. The units
-synthesized alone on this tree are all below the limit: ``svl2_data`` 29,962 cells,
-``svl2_mem`` 24,590, ``svl2_csr`` 10,102, ``svl2_port_link`` 7,447 and ``svl2_port_bank_arb``
-2,944. The tag pipe and MSHR units were not synthesized alone at the pnr build, and in the
-whole-block synthesis they are about 15,600 and 22,000 cells per bank.
+not laid out, and neither is the wiring of ``svl2_bank`` and ``svl2_top``. Their timing is
+measured only by ``make synth`` of the full build, before placement. The units synthesized
+alone on this tree are all below the limit: ``svl2_data`` 29,962 cells, ``svl2_mem`` 24,590,
+``svl2_mshr`` 23,570, ``svl2_tagpipe`` 17,073, ``svl2_csr`` 10,102, ``svl2_port_link`` 7,447,
+``svl2_cmo_seq`` 2,970 and ``svl2_port_bank_arb`` 2,944.
 
 The links and bank arbiters have 4,102 ports each, more than the edge of a die sized by their
 cells can hold at the pin spacing of the IO placer (2,312 and 1,412 places), so their die is
-110 um square. Macros are placed with a halo of 5 um. With 2 um, the data unit's macros were
+110 um square. The tag pipe has 4,828 ports against 4,176 places, and its die is 130 um
+square. Macros are placed with a halo of 5 um. With 2 um, the data unit's macros were
 stacked with rows of 1.1 um between the halos of the power grid, which no strap reached.
 
-The layouts of this tree are listed below with the commit of the branch at the start of each
-run. The commits after 3a5a8be change only ``syn/config.mk``, ``syn/syn.mk``,
-``syn/pnr_report.tcl`` and the documents, and ``syn/config.mk`` only for the port units and
-for units with macros.
+The layouts of this tree are listed below, each with a commit that holds the RTL and flow
+files of its run. Between 3a5a8be and 18d2600 only ``syn/config.mk``, ``syn/syn.mk``,
+``syn/pnr_report.tcl`` and the documents changed, and ``syn/config.mk`` only for the port units
+and for units with macros. The later commits change the register file's read decode, the tag
+pipe's decision on maintenance steps and replays, and the closed flags that the MSHR unit gives
+the tag pipe.
 
 .. list-table::
    :header-rows: 1
@@ -298,11 +302,48 @@ for units with macros.
      - first, f467d22
      - stopped by hand in detailed routing with ``svl2_mem``, after the first iteration had
        left 2,679 violations
+   * - ``svl2_csr``
+     - second, f4964e2
+     - clean in 2,870 s: 12,219 cells, all 12,594 signal nets routed, no router DRC
+       violation, setup and hold slack of 222.0 ps and 76.1 ps at WC and 609.3 ps and 27.6 ps
+       at BC
+   * - ``svl2_cmo_seq``
+     - first, 18d2600
+     - clean in 830 s: 2,970 cells, all 3,094 signal nets routed, no router DRC violation,
+       setup and hold slack of 627.8 ps and 83.7 ps at WC and 801.7 ps and 31.7 ps at BC
+   * - ``svl2_tagpipe``
+     - first, 18d2600 with the first half of the maintenance fix, die sized by its cells
+     - stopped in IO placement (PPL-0024, 4,828 pins for 4,176 places)
+   * - ``svl2_tagpipe``
+     - second, a377386
+     - routed in 4,874 s: 20,611 cells and 5 macros, all 22,677 signal nets routed, no router
+       DRC violation, setup and hold slack of 79.2 ps and 59.3 ps at WC and setup slack of
+       538.9 ps at BC, but -5.0 ps of hold slack at BC on 35 endpoints (below). The kernel's
+       out-of-memory killer stopped its detailed routing once, while top-level builds ran
+       beside it, and the run was resumed from its global routing database
+   * - ``svl2_mshr``
+     - first, 18d2600
+     - after global routing, -94.4 ps of setup slack at WC on ``op_o``, a path from the unit's
+       inputs through the pass pick to its outputs. Stopped by hand in the first iteration of
+       detailed routing to free memory for the tag pipe, so it has no layout report
+   * - ``svl2_data``
+     - second, 18d2600
+     - with the 5 um halo, the power grid passed. Stopped by hand in global routing to free
+       memory for the tag pipe, so it has no layout report
 
-``svl2_port_link`` is the only unit of this tree laid out clean. The RTL of both port units is
-the same on this tree as on 8460839. In the bank arbiter the flow's own reports already show a
-setup miss that repair cannot close: -153.9 ps after placement, -99.9 ps after clock tree
-synthesis and -83.2 ps after routing at the slow corner, on every bit of ``op_o``. The path
+``svl2_port_link``, ``svl2_csr`` and ``svl2_cmo_seq`` are the units of this tree laid out
+clean. Each of the 35 hold misses of the tag pipe is on a path from a pin flop of the tag RAM to
+its macro pin (33 write data, one write enable and one read enable). The path has no logic and
+meets the macro's hold time of 50 ps at the fast corner up to 5.0 ps short, with the macro's
+clock pin up to 7 ps later than the flop's. Hold repair after clock tree synthesis inserted 169
+buffers, and the repair after global routing found no violation on estimated wires, so the
+miss appeared only with the routed wires. A hold margin for the repair (``HOLD_SLACK_MARGIN``
+of the flow) has not been tried.
+
+The RTL of both port units is the same on this tree as on 8460839. In the bank arbiter the
+flow's own reports already show a setup miss that repair cannot close: -153.9 ps after
+placement, -99.9 ps after clock tree synthesis and -83.2 ps after routing at the slow corner, on
+every bit of ``op_o``. The path
 runs combinationally from ``busy_set_i`` through the set compare, the eligibility of each
 candidate, the winner pick and the select of the 634-bit op to ``op_o``, which goes on to the
 tag pipe's early S1 choice. It takes about 1,100 ps inside the arbiter, against the 950 ps that
