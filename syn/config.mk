@@ -82,6 +82,11 @@ else
 endif
 export PLACE_DENSITY = 0.60
 
+# Hold is repaired at clock tree synthesis and after global routing on estimated wires, and
+# the detailed routes of short flop-to-macro paths came out a few ps faster at the fast corner
+# than estimated, against the macros' 50 ps hold time. The repair therefore aims 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
+
 # The power grid keeps 2 um clear around every macro, so a halo of 2 um leaves rows between
 # stacked macros that no strap reaches. A halo of 5 um keeps such channels wide enough for
 # the grid to repair.
