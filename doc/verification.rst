@@ -251,7 +251,7 @@ not laid out, and neither is the wiring of ``svl2_bank`` and ``svl2_top``. Their
 measured only by ``make synth`` of the full build, before placement. The units synthesized
 alone on this tree are all below the limit: ``svl2_data`` 29,962 cells, ``svl2_mem`` 24,590,
 ``svl2_mshr`` 23,570, ``svl2_tagpipe`` 17,073, ``svl2_csr`` 10,102, ``svl2_port_link`` 7,447,
-``svl2_cmo_seq`` 2,970 and ``svl2_port_bank_arb`` 2,944.
+``svl2_cmo_seq`` 2,970 and ``svl2_port_bank_arb`` 2,921.
 
 The links and bank arbiters have 4,102 ports each, more than the edge of a die sized by their
 cells can hold at the pin spacing of the IO placer (2,312 and 1,412 places), so their die is
@@ -340,17 +340,41 @@ buffers, and the repair after global routing found no violation on estimated wir
 miss appeared only with the routed wires. A hold margin for the repair (``HOLD_SLACK_MARGIN``
 of the flow) has not been tried.
 
-The RTL of both port units is the same on this tree as on 8460839. In the bank arbiter the
-flow's own reports already show a setup miss that repair cannot close: -153.9 ps after
-placement, -99.9 ps after clock tree synthesis and -83.2 ps after routing at the slow corner, on
-every bit of ``op_o``. The path
-runs combinationally from ``busy_set_i`` through the set compare, the eligibility of each
-candidate, the winner pick and the select of the 634-bit op to ``op_o``, which goes on to the
-tag pipe's early S1 choice. It takes about 1,100 ps inside the arbiter, against the 950 ps that
-the port delays leave for a path from an input to an output. In the block the same path runs
-from the tag pipe's stage registers through the pick into the tag RAM pin flops and meets the
-clock in ``make synth`` of the full build, so the unit's port delays give it less time than the
-block does. Its slack after placement in the block has not been measured.
+The link's RTL is the same on this tree as on 8460839. In the bank arbiter of 8460839 the flow's
+own reports showed a setup miss that repair could not close: -153.9 ps after placement, -99.9 ps
+after clock tree synthesis and -83.2 ps after routing at the slow corner, on every bit of
+``op_o``. The path runs combinationally from ``busy_set_i`` through the set compare, the
+eligibility of each candidate, the winner pick and the select of the 634-bit op to ``op_o``,
+which goes on to the tag pipe's early S1 choice. It took about 1,100 ps inside the arbiter,
+against the 950 ps that the port delays leave for a path from an input to an output. In the
+block the same path runs from the tag pipe's stage registers through the pick into the tag RAM
+pin flops and meets the clock in ``make synth`` of the full build, so the unit's port delays
+give it less time than the block does. Its slack after placement in the block has not been
+measured.
+
+On this tree the arbiter takes its winner straight from the eligibility and a mask per
+candidate of the candidates picked before it. The masks are decoded from the age order, the
+budgets and the round-robin pointer, which are all flops, so the set compare passes one and-or
+level before the op select instead of the class choice, the budget refill and the round robin.
+The unit is cycle-exact with the arbiter of 8460839, by a Yosys equivalence check with the state
+flops matched at CfgPnr, CfgFull, CfgSmall and CfgFullIo. It has 2,921 cells after synthesis and
+the following worst setup slack at the slow corner on ``op_o``. It has not been routed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - 8460839 (ps)
+     - this tree (ps)
+   * - synthesis, before placement
+     - 133.1
+     - 372.2
+   * - after placement
+     - -153.9
+     - -56.0
+   * - after clock tree synthesis
+     - -99.9
+     - 5.4
 
 On earlier trees, with the port delays measured from the ideal clock, ``svl2_csr``,
 ``svl2_tokens`` (7,554 cells), ``svl2_quota``, ``svl2_credit`` and ``svl2_snoop`` were laid out

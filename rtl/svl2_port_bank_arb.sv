@@ -152,24 +152,12 @@ module svl2_port_bank_arb
     end
   end
 
-  // oldest aged head
+  // aged heads
   logic [Cands-1:0] aged_elig;
-  logic [Cands-1:0] oldest;
   logic age_pick;
 
   assign aged_elig = elig & aged;
   assign age_pick  = (aged_elig != '0);
-
-  always_comb begin
-    for (int unsigned i = 0; i < Cands; i++) begin
-      oldest[i] = aged_elig[i];
-      for (int unsigned j = 0; j < Cands; j++) begin
-        if ((i != j) && aged_elig[j] && older_q[j][i]) begin
-          oldest[i] = 1'b0;
-        end
-      end
-    end
-  end
 
   // weighted round robin, writes before reads; the io bridge is the last read requester
   logic [Reqs-1:0] wr_elig;
@@ -178,8 +166,13 @@ module svl2_port_bank_arb
   logic class_write;
   logic [Reqs-1:0][3:0] budget_q;
   logic [Reqs-1:0] has_budget;
+  logic [Reqs-1:0] last_q;
+  logic [Reqs-1:0] after_last;
+  logic [Reqs-1:0][Reqs-1:0] req_ahead;
   logic refill;
   logic [Reqs-1:0] wrr_req;
+  logic [Reqs-1:0] wr_grant;
+  logic [Reqs-1:0] rd_grant;
   logic [Reqs-1:0] wrr_grant;
   logic wrr_valid;
   logic wrr_advance;
@@ -190,26 +183,61 @@ module svl2_port_bank_arb
   assign class_req = class_write ? wr_elig : rd_elig;
 
   always_comb begin
-    for (int unsigned c = 0; c < Reqs; c++) begin
-      has_budget[c] = (budget_q[c] != '0);
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      has_budget[r] = (budget_q[r] != '0);
     end
   end
 
   // a new round starts when no eligible core of the class has budget left
   assign refill = ((class_req & has_budget) == '0);
   assign wrr_req = refill ? class_req : (class_req & has_budget);
+
+  // requesters above the last grant go first, then from the bottom
+  always_comb begin
+    after_last = '0;
+    for (int unsigned r = 1; r < Reqs; r++) begin
+      after_last[r] = after_last[r-1] | last_q[r-1];
+    end
+  end
+
+  // req_ahead[a][b]: requester b is granted before requester a when both request. It is taken
+  // from the flops alone, so the requests only meet it in the grant: requesters with budget
+  // left go first, and a requester without budget is granted only in a new round.
+  always_comb begin
+    for (int unsigned a = 0; a < Reqs; a++) begin
+      for (int unsigned b = 0; b < Reqs; b++) begin
+        logic rr_first;
+        rr_first = after_last[a] ? (after_last[b] && (b < a)) : (after_last[b] || (b < a));
+        if (a == b) begin
+          req_ahead[a][b] = 1'b0;
+        end else if (has_budget[a]) begin
+          req_ahead[a][b] = has_budget[b] && rr_first;
+        end else begin
+          req_ahead[a][b] = has_budget[b] || rr_first;
+        end
+      end
+    end
+  end
+
+  // grants of both classes side by side
+  always_comb begin
+    for (int unsigned r = 0; r < Reqs; r++) begin
+      wr_grant[r] = wr_elig[r] && ((wr_elig & req_ahead[r]) == '0);
+      rd_grant[r] = rd_elig[r] && ((rd_elig & req_ahead[r]) == '0);
+    end
+  end
+
+  assign wrr_grant = class_write ? wr_grant : rd_grant;
+  assign wrr_valid = (class_req != '0);
   assign wrr_advance = accept && !age_pick && wrr_valid;
 
-  svl2_rr_arb #(
-      .Width(Reqs)
-  ) u_wrr_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wrr_req),
-      .advance_i(wrr_advance),
-      .grant_o  (wrr_grant),
-      .valid_o  (wrr_valid)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= Reqs'(1) << (Reqs - 1);
+    end else if (wrr_advance) begin
+      last_q <= wrr_grant;
+    end
+  end
 
   function automatic logic [3:0] weight_of(logic [3:0] weight);
     return (weight == '0) ? 4'd1 : weight;
@@ -219,29 +247,53 @@ module svl2_port_bank_arb
     if (!rst_ni) begin
       budget_q <= '0;
     end else if (wrr_advance) begin
-      for (int unsigned c = 0; c < Reqs; c++) begin
-        if (wrr_grant[c]) begin
-          budget_q[c] <= (refill ? weight_of(weight_i[c]) : budget_q[c]) - 4'd1;
+      for (int unsigned r = 0; r < Reqs; r++) begin
+        if (wrr_grant[r]) begin
+          budget_q[r] <= (refill ? weight_of(weight_i[r]) : budget_q[r]) - 4'd1;
         end else if (refill) begin
-          budget_q[c] <= weight_of(weight_i[c]);
+          budget_q[r] <= weight_of(weight_i[r]);
         end
       end
     end
   end
 
-  // winner and its op
+  // cand_ahead[i][j]: candidate j is picked before candidate i when both are eligible. An aged
+  // head goes by age alone and ahead of every other head, then writes go before reads and
+  // each class by the weighted order.
+  logic [Cands-1:0][Cands-1:0] cand_ahead;
+
+  function automatic int unsigned req_of(int unsigned cand);
+    return (cand < Cores) ? cand : cand - Cores;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < Cands; i++) begin
+      for (int unsigned j = 0; j < Cands; j++) begin
+        if (i == j) begin
+          cand_ahead[i][j] = 1'b0;
+        end else if (aged[i]) begin
+          cand_ahead[i][j] = aged[j] && older_q[j][i];
+        end else if (aged[j]) begin
+          cand_ahead[i][j] = 1'b1;
+        end else if ((i < Cores) != (j < Cores)) begin
+          cand_ahead[i][j] = (j < Cores);
+        end else begin
+          cand_ahead[i][j] = req_ahead[req_of(i)][req_of(j)];
+        end
+      end
+    end
+  end
+
+  // winner and its op. The eligibility carries the late set compare, so the winner takes it
+  // through one and-or level against the masks above rather than through the class choice,
+  // the budget refill and the round robin.
   logic [Cands-1:0] winner;
   logic pick_valid;
   svl2_port_op_t winner_op;
 
   always_comb begin
-    winner = '0;
-    if (age_pick) begin
-      winner = oldest;
-    end else if (class_write) begin
-      winner[Cores-1:0] = wrr_grant[Cores-1:0];
-    end else begin
-      winner[Cands-1:Cores] = wrr_grant;
+    for (int unsigned i = 0; i < Cands; i++) begin
+      winner[i] = elig[i] && ((elig & cand_ahead[i]) == '0);
     end
   end
 
