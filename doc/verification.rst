@@ -255,7 +255,10 @@ alone on this tree are all below the limit: ``svl2_data`` 29,962 cells, ``svl2_m
 
 The links and bank arbiters have 4,102 ports each, more than the edge of a die sized by their
 cells can hold at the pin spacing of the IO placer (2,312 and 1,412 places), so their die is
-110 um square. The tag pipe has 4,828 ports against 4,176 places, and its die is 130 um
+sized by the ports. The link's die is 110 um square, with pins on M4 at the sides and M5 at the
+top and bottom. The bank arbiter's die is 70 um square, with pins on M4 and M6 at the sides and
+M5 and M7 at the top and bottom, at the same spacing of two tracks (4,976 places). M6 and M7 are
+within the routing layers (M2 to M7), but no die with pins on them has been routed. The tag pipe has 4,828 ports against 4,176 places, and its die is 130 um
 square. Macros are placed with a halo of 5 um. With 2 um, the data unit's macros were
 stacked with rows of 1.1 um between the halos of the power grid, which no strap reached.
 
@@ -358,23 +361,30 @@ budgets and the round-robin pointer, which are all flops, so the set compare pas
 level before the op select instead of the class choice, the budget refill and the round robin.
 The unit is cycle-exact with the arbiter of 8460839, by a Yosys equivalence check with the state
 flops matched at CfgPnr, CfgFull, CfgSmall and CfgFullIo. It has 2,921 cells after synthesis and
-the following worst setup slack at the slow corner on ``op_o``. It has not been routed.
+the following worst setup slack at the slow corner on ``op_o``, first on the 110 um die and then
+on its own 70 um die. On the smaller die the wire from the ``busy_set_i`` pins and the spread of
+the winners to the 634 bits of ``op_o`` are shorter, and the repair after clock tree synthesis
+aims 150 ps above zero (``SETUP_SLACK_MARGIN`` of the flow). It has not been routed.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
-     - 8460839 (ps)
-     - this tree (ps)
+     - 8460839, 110 um (ps)
+     - this tree, 110 um (ps)
+     - this tree, 70 um (ps)
    * - synthesis, before placement
      - 133.1
+     - 372.2
      - 372.2
    * - after placement
      - -153.9
      - -56.0
+     - 98.5
    * - after clock tree synthesis
      - -99.9
      - 5.4
+     - 143.7
 
 On earlier trees, with the port delays measured from the ideal clock, ``svl2_csr``,
 ``svl2_tokens`` (7,554 cells), ``svl2_quota``, ``svl2_credit`` and ``svl2_snoop`` were laid out

@@ -69,9 +69,19 @@ export ADDER_MAP_FILE =
 # The port's links and bank arbiters have about 4,100 ports each, and the tag pipe about
 # 4,800, which a die sized by their cells cannot hold at the pin spacing of the IO placer, so
 # their die is sized by the ports.
-ifneq ($(filter svl2_port_link svl2_port_bank_arb,$(SVL2_TOP)),)
+ifeq ($(SVL2_TOP),svl2_port_link)
   export DIE_AREA = 0 0 110 110
   export CORE_AREA = 2 2 108 108
+else ifeq ($(SVL2_TOP),svl2_port_bank_arb)
+  # The bank arbiter's pick runs from busy_set_i to every bit of op_o, and on the 110 um die
+  # its wires took about 150 ps of setup slack after placement. With pins on two layers at
+  # each edge, at the IO placer's default spacing, the 4,102 pins fit a 70 um die (4,976
+  # places). Repair aims 150 ps above zero to leave a margin for the routed wires.
+  export DIE_AREA = 0 0 70 70
+  export CORE_AREA = 2 2 68 68
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+  export SETUP_SLACK_MARGIN = 150
 else ifeq ($(SVL2_TOP),svl2_tagpipe)
   export DIE_AREA = 0 0 130 130
   export CORE_AREA = 2 2 128 128

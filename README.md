@@ -142,7 +142,7 @@ is described in doc/verification.rst.
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | timing | `make synth` of the full build and of the io build meet 333 MHz before placement (figures above), on the tree before the write-back buffer and MSHR line RAMs took their pins from flops; with those pin flops the memory unit alone gives 445.9 ps and the MSHR unit alone -601.7 ps, all of it on paths from its inputs through the pass pick to its outputs, which the unit's port delays leave a third of the cycle (`make synth SYN_TOP=svl2_mem` and `SYN_TOP=svl2_mshr`). The worst path of the block is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
 | RAM pins and miss path | of the revision in the Architecture Reference, this tree has every RAM pin from a flop, the S1 choice a cycle ahead of S1 merged with the port's pick, the MSHR line data in one RAM per beat with staging, the APB read flop with one wait state and the scrub check in S3. Fill forwarding (R16, R18), the AR of a miss at allocation with a dirty victim (R21) and early credits that name an MSHR (R17) are not built. Each was written twice and left out of this tree, for the figures and failures given in the two stream rows (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
-| layout | the release's layout of every unit is not met. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit. Of this tree svl2_port_link, svl2_csr and svl2_cmo_seq are laid out clean (figures above). svl2_tagpipe is routed with no DRC violation and meets setup at both corners, but misses hold by up to 5.0 ps at the fast corner on 35 endpoints, each a tag RAM macro pin driven straight by its pin flop. Hold repair after global routing found no violation on estimated wires, and a repair margin has not been tried. svl2_mem passed clock tree synthesis with no setup or hold violation and was stopped in detailed routing. svl2_data passed the power grid with a 5 um macro halo and was stopped in global routing, and svl2_mshr was stopped in detailed routing with -94.4 ps of setup slack at the slow corner after global routing, on a path from its inputs through the pass pick to `op_o`; both were stopped to free memory for the tag pipe's layout. The bank arbiter of an earlier tree, routed with no DRC violation, missed setup by 83.2 ps at the slow corner (633 endpoints) on the path from `busy_set_i` to `op_o`, which the block times as one cycle from the tag pipe's stage registers to the tag RAM pin flops. Its pick has since been flattened, cycle-exact, and the unit now has 5.4 ps of setup slack after clock tree synthesis, but it has not been routed. svl2_tokens, svl2_quota, svl2_credit and svl2_snoop were laid out clean on earlier trees. No layout covers the port's own logic around its links and bank arbiters (the snoop response and acknowledge arbiters of each bank with their output registers) or the wiring of svl2_bank and svl2_top. Their timing is measured only by `make synth` of the full build, before placement (figures above) |
+| layout | the release's layout of every unit is not met. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit. Of this tree svl2_port_link, svl2_csr and svl2_cmo_seq are laid out clean (figures above). svl2_tagpipe is routed with no DRC violation and meets setup at both corners, but misses hold by up to 5.0 ps at the fast corner on 35 endpoints, each a tag RAM macro pin driven straight by its pin flop. Hold repair after global routing found no violation on estimated wires, and a repair margin has not been tried. svl2_mem passed clock tree synthesis with no setup or hold violation and was stopped in detailed routing. svl2_data passed the power grid with a 5 um macro halo and was stopped in global routing, and svl2_mshr was stopped in detailed routing with -94.4 ps of setup slack at the slow corner after global routing, on a path from its inputs through the pass pick to `op_o`; both were stopped to free memory for the tag pipe's layout. The bank arbiter of an earlier tree, routed with no DRC violation, missed setup by 83.2 ps at the slow corner (633 endpoints) on the path from `busy_set_i` to `op_o`, which the block times as one cycle from the tag pipe's stage registers to the tag RAM pin flops. Its pick has since been flattened, cycle-exact, and on its own 70 um die, with pins on two layers at each edge, the unit has 143.7 ps of setup slack after clock tree synthesis, but it has not been routed. svl2_tokens, svl2_quota, svl2_credit and svl2_snoop were laid out clean on earlier trees. No layout covers the port's own logic around its links and bank arbiters (the snoop response and acknowledge arbiters of each bank with their output registers) or the wiring of svl2_bank and svl2_top. Their timing is measured only by `make synth` of the full build, before placement (figures above) |
 | netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
 | formal | `make formal` fails and runs outside CI. On the formal build (2 cores, 2 sets, 2 ways, 2 MSHRs) all nine bank invariants are proved unbounded by k-induction at depth 3: single writer, recorded owner, inclusion, responses expected once, one transaction per line, directory consistency, write outcome, snoop after ACK and MSHR ceiling. The write half of the grant bound is proved the same way. The proofs assume two abstract L1s and an abstract memory written from the Interface Specification, cut the data path, hold no bit errors in the RAM and have no maintenance steps or io requests. The read and credit halves of the N = 40 grant bound end with an induction counterexample (`lemma_hold_phase_a`), because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds, and the bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. The losing CleanUnique is not reached by step 31 of its search, nor by step 46 of a stopped deeper one. Nothing is proved above the bank. `bank_prove` took 1,140 to 1,694 s on a loaded machine |
