@@ -19,6 +19,7 @@ rtl/svl2_mshr_victim.sv
 rtl/svl2_mshr_free.sv
 rtl/svl2_mshr_line.sv
 rtl/svl2_mshr.sv
+rtl/svl2_port_fwd.sv
 rtl/svl2_port.sv
 rtl/svl2_port_bank_arb.sv
 rtl/svl2_port_link_write.sv

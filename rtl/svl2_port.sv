@@ -106,7 +106,6 @@ module svl2_port #(
 
   localparam int unsigned Cores = Cfg.cores;
   localparam int unsigned Banks = Cfg.banks;
-  localparam int unsigned BankIdxBits = idx_bits(Banks);
 
   // core links
   logic [Cores-1:0][Banks-1:0] link_rd_valid;
@@ -149,8 +148,6 @@ module svl2_port #(
       assign arb_wr_valid[b][c] = link_wr_valid[c][b];
       assign arb_wr_op[b][c] = link_wr_op[c][b];
       assign link_wr_issue[c][b] = arb_wr_issue[b][c];
-      assign link_wr_outcome_valid[c][b] = bank_wr_outcome_valid_i[b] &&
-          (bank_wr_outcome_core_i[b] == 2'(c));
       assign link_wr_outcome[c][b] = bank_wr_outcome_i[b];
       assign link_snprsp_seen[c][b] = bank_snprsp_seen_i[b][c];
       assign link_rsp_valid[c][b] = bank_rsp_valid_i[b][c];
@@ -254,99 +251,29 @@ module svl2_port #(
     );
   end
 
-  // snoop responses and acks to the bank they name, one per bank per cycle. A dirty snoop
-  // response waits while its bank writes victim data into the write-back buffer RAM next cycle,
-  // because that RAM has one write port. Maintenance snoops carry the victim bit low but also
-  // write a buffer, so the hold covers every dirty response.
-  logic [Banks-1:0][Cores-1:0] snprsp_req;
-  logic [Banks-1:0][Cores-1:0] snprsp_grant;
-  logic [Banks-1:0] snprsp_grant_valid;
-  logic [Banks-1:0][Cores-1:0] ack_req;
-  logic [Banks-1:0][Cores-1:0] ack_grant;
-  logic [Banks-1:0] ack_grant_valid;
-
-  function automatic logic [BankIdxBits-1:0] bank_index(logic bank);
-    return (Banks > 1) ? BankIdxBits'(bank) : '0;
-  endfunction
-
-  always_comb begin
-    snprsp_pop = '0;
-    ack_pop = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned c = 0; c < Cores; c++) begin
-        snprsp_req[b][c] = snprsp_head_valid[c] &&
-            (bank_index(snprsp_head[c].id.bank) == BankIdxBits'(b)) &&
-            !(snprsp_head[c].dirty && bank_victim_next_i[b]);
-        ack_req[b][c] = ack_head_valid[c] &&
-            (bank_index(ack_head[c].grant.bank) == BankIdxBits'(b));
-        snprsp_pop[c] |= snprsp_grant[b][c];
-        ack_pop[c] |= ack_grant[b][c];
-      end
-    end
-  end
-
-  for (genvar b = 0; b < Banks; b++) begin : gen_fwd
-    svl2_rr_arb #(
-        .Width(Cores)
-    ) u_snprsp_arb (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .req_i(snprsp_req[b]),
-        .advance_i(1'b1),
-        .grant_o(snprsp_grant[b]),
-        .valid_o(snprsp_grant_valid[b])
-    );
-
-    svl2_rr_arb #(
-        .Width(Cores)
-    ) u_ack_arb (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .req_i(ack_req[b]),
-        .advance_i(1'b1),
-        .grant_o(ack_grant[b]),
-        .valid_o(ack_grant_valid[b])
-    );
-
-    svl2_snprsp_msg_t snprsp_sel;
-    logic [1:0] ack_core;
-    ack_t ack_sel;
-
-    always_comb begin
-      snprsp_sel = snprsp_head[0];
-      ack_sel = ack_head[0];
-      ack_core = '0;
-      for (int unsigned c = 1; c < Cores; c++) begin
-        if (snprsp_grant[b][c]) begin
-          snprsp_sel = snprsp_head[c];
-        end
-        if (ack_grant[b][c]) begin
-          ack_sel  = ack_head[c];
-          ack_core = 2'(c);
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_snprsp_valid_o[b] <= 1'b0;
-        bank_ack_valid_o[b] <= 1'b0;
-      end else begin
-        bank_snprsp_valid_o[b] <= snprsp_grant_valid[b];
-        bank_ack_valid_o[b] <= ack_grant_valid[b];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (snprsp_grant_valid[b]) begin
-        bank_snprsp_o[b] <= snprsp_sel;
-      end
-      if (ack_grant_valid[b]) begin
-        bank_ack_core_o[b]  <= ack_core;
-        bank_ack_entry_o[b] <= ack_sel.grant.entry;
-      end
-    end
-  end
+  // snoop responses, acks and write outcomes
+  svl2_port_fwd #(
+      .Cfg  (Cfg),
+      .ack_t(ack_t)
+  ) u_fwd (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .snprsp_head_valid_i    (snprsp_head_valid),
+      .snprsp_head_i          (snprsp_head),
+      .snprsp_pop_o           (snprsp_pop),
+      .ack_head_valid_i       (ack_head_valid),
+      .ack_head_i             (ack_head),
+      .ack_pop_o              (ack_pop),
+      .bank_wr_outcome_valid_i(bank_wr_outcome_valid_i),
+      .bank_wr_outcome_core_i (bank_wr_outcome_core_i),
+      .link_wr_outcome_valid_o(link_wr_outcome_valid),
+      .bank_victim_next_i     (bank_victim_next_i),
+      .bank_snprsp_valid_o    (bank_snprsp_valid_o),
+      .bank_snprsp_o          (bank_snprsp_o),
+      .bank_ack_valid_o       (bank_ack_valid_o),
+      .bank_ack_core_o        (bank_ack_core_o),
+      .bank_ack_entry_o       (bank_ack_entry_o)
+  );
 
   // io slave: the bridge in the io build, idle in the cpu build
   if (Cfg.io_enable != 0) begin : gen_io
@@ -437,17 +364,6 @@ module svl2_port #(
     op_bank_matches_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_op_valid_o[b] |-> (Banks == 1) || (bank_op_o[b].req.line[0] == b[0]));
-    snprsp_one_per_bank_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snprsp_grant[b]));
-    ack_one_per_bank_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ack_grant[b]));
-    snprsp_to_named_bank_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_snprsp_valid_o[b] |-> bank_index(
-        bank_snprsp_o[b].id.bank
-    ) == BankIdxBits'(b));
-    outcome_core_in_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_wr_outcome_valid_i[b] |-> int'(bank_wr_outcome_core_i[b]) < Cores);
   end
 
   io_slave_idle_a :
