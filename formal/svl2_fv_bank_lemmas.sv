@@ -1191,7 +1191,8 @@
           && u_bank.u_quota.part_q[m][0] == u_bank.u_mshr.req_q[m].part[0])) begin
         quota_bad = 1'b1;
       end
-      if (u_bank.u_quota.charged_q[m] && u_bank.u_mshr.free_q[m] && u_bank.entry_free_q[m]) begin
+      if (u_bank.u_quota.charged_q[m] && u_bank.u_mshr.free_q[m]
+          && u_bank.u_quota.entry_free_q[m]) begin
         quota_bad = 1'b1;
       end
     end

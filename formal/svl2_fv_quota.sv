@@ -15,7 +15,7 @@ module svl2_fv_quota (
     input logic       s4_part_i,
     input logic       s3_alloc_i,
     input logic       s3_part_i,
-    input logic [1:0] release_i,
+    input logic [1:0] entry_free_i,
 
     // credit arbiter reservation
     input logic rsv_valid_i,
@@ -34,6 +34,13 @@ module svl2_fv_quota (
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_ni = !init_q;
+
+  // ghost: an entry's charge ends in the cycle that its free flag rises
+  logic [Mshrs-1:0] free_prev_q = '1;
+  logic [Mshrs-1:0] release_now;
+
+  always_ff @(posedge clk_i) free_prev_q <= rst_ni ? entry_free_i : '1;
+  assign release_now = entry_free_i & ~free_prev_q;
 
   svl2_adm_event_t adm_s4;
   svl2_adm_hint_t adm_s3;
@@ -70,7 +77,7 @@ module svl2_fv_quota (
       .part_mshr_wr_i (1'b0),
       .adm_s4_i       (adm_s4),
       .adm_s3_i       (adm_s3),
-      .release_i      (release_i),
+      .entry_free_i   (entry_free_i),
       .rsv_valid_i    (rsv_valid_i),
       .rsv_part_i     (part_id_t'(rsv_part_i)),
       .admit_o        (admit),
@@ -106,7 +113,7 @@ module svl2_fv_quota (
         rsv_held_q[p] <= rsv_held_q[p] + 2'(rsv_valid_i && rsv_part_i == 1'(p))
             - 2'(s4_credited_i && s4_part_i == 1'(p) && !s4_wait_i);
       end
-      charged_q <= charged_q & ~release_i;
+      charged_q <= charged_q & ~release_now;
       if (s4_alloc_i || s4_takeover_i) begin
         charged_q[s4_mshr_i] <= 1'b1;
         charged_part_q[s4_mshr_i] <= s4_part_i;
@@ -131,14 +138,14 @@ module svl2_fv_quota (
   // nothing happens during reset
   assume_idle_in_reset :
   assume property (@(posedge clk_i) rst_ni || (!s4_alloc_i && !s4_takeover_i && !s4_credited_i
-      && !s4_wait_i && !s4_done_i && !s3_alloc_i && release_i == '0 && !rsv_valid_i));
+      && !s4_wait_i && !s4_done_i && !s3_alloc_i && release_now == '0 && !rsv_valid_i));
 
   // s4 events: one kind at a time, a takeover of a busy mshr, an allocation of a free one
   assume_s4_shape :
   assume property (@(posedge clk_i) !(s4_alloc_i && s4_takeover_i) && !(s4_wait_i
       && (s4_alloc_i || s4_takeover_i)) && (!s4_alloc_i || !charged_q[s4_mshr_i]
-      || release_i[s4_mshr_i]) && (!s4_takeover_i || (charged_q[s4_mshr_i]
-      && !release_i[s4_mshr_i])));
+      || release_now[s4_mshr_i]) && (!s4_takeover_i || (charged_q[s4_mshr_i]
+      && !release_now[s4_mshr_i])));
 
   // a charge is the op that s3 admitted in the previous cycle (s3 counts this cycle's s4)
   assume_charge_admitted :
@@ -155,7 +162,7 @@ module svl2_fv_quota (
 
   // the charge of an mshr ends once
   assume_release_charged :
-  assume property (@(posedge clk_i) (release_i & ~charged_q) == '0);
+  assume property (@(posedge clk_i) (release_now & ~charged_q) == '0);
 
   // a partition never holds more mshrs and reservations than its ceiling
   logic [Parts-1:0][2:0] held;

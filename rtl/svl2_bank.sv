@@ -192,9 +192,7 @@ module svl2_bank
   logic rsv_valid;
   logic rsv_token;
   part_id_t rsv_part;
-  logic [Cfg.mshrs-1:0] mshr_release;
   logic [Cfg.mshrs-1:0] entry_free;
-  logic [Cfg.mshrs-1:0] entry_free_q;
   logic [2:0] stage_set_valid;
   logic [2:0][15:0] stage_set;
 
@@ -351,17 +349,6 @@ module svl2_bank
       .io_rsp_ok_i      (io_rsp_ok_o)
   );
 
-  // a partition's charge for an mshr ends when the entry becomes free
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_free_q <= '1;
-    end else begin
-      entry_free_q <= entry_free;
-    end
-  end
-
-  assign mshr_release = entry_free & ~entry_free_q;
-
   svl2_quota #(
       .Cfg(Cfg)
   ) u_quota (
@@ -372,7 +359,7 @@ module svl2_bank
       .part_mshr_wr_i (part_mshr_wr_i),
       .adm_s4_i       (adm_s4),
       .adm_s3_i       (adm_s3),
-      .release_i      (mshr_release),
+      .entry_free_i   (entry_free),
       .rsv_valid_i    (rsv_valid),
       .rsv_part_i     (rsv_part),
       .admit_o        (part_admit),

@@ -15,7 +15,7 @@ module svl2_quota #(
     input svl2_pkg::svl2_adm_event_t                 adm_s4_i,
     input svl2_pkg::svl2_adm_hint_t                  adm_s3_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      [Cfg.mshrs-1:0] release_i,
+    input logic                      [Cfg.mshrs-1:0] entry_free_i,
     input logic                                      rsv_valid_i,
     input svl2_pkg::part_id_t                        rsv_part_i,
 
@@ -55,6 +55,20 @@ module svl2_quota #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a partition's charge for an mshr ends when the entry becomes free
+  logic [Cfg.mshrs-1:0] entry_free_q;
+  logic [Cfg.mshrs-1:0] freed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_free_q <= '1;
+    end else begin
+      entry_free_q <= entry_free_i;
+    end
+  end
+
+  assign freed = entry_free_i & ~entry_free_q;
+
   // events of this cycle
   logic s4_charge;
   logic s4_unused;
@@ -78,7 +92,7 @@ module svl2_quota #(
       inc[p] = 2'(rsv_valid_i && pidx(rsv_part_i) == PartBits'(p)) +
           2'(s4_charge && pidx(adm_s4_i.part) == PartBits'(p));
       for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-        terms[m] = (UseBits + 1)'(release_i[m] && charged_q[m] && pidx(part_q[m]) == PartBits'(p));
+        terms[m] = (UseBits + 1)'(freed[m] && charged_q[m] && pidx(part_q[m]) == PartBits'(p));
       end
       terms[Cfg.mshrs]   = (UseBits + 1)'(s4_unused && pidx(adm_s4_i.part) == PartBits'(p));
       terms[Cfg.mshrs+1] = (UseBits + 1)'(s4_move && pidx(part_q[s4_mshr]) == PartBits'(p));
@@ -152,7 +166,7 @@ module svl2_quota #(
       end else if (pause_q != '0) begin
         pause_q <= pause_q - 1'b1;
       end
-      charged_q <= charged_q & ~release_i;
+      charged_q <= charged_q & ~freed;
       if (adm_s4_i.alloc || adm_s4_i.takeover) begin
         charged_q[s4_mshr] <= 1'b1;
         part_q[s4_mshr] <= adm_s4_i.part;
@@ -190,7 +204,7 @@ module svl2_quota #(
   end
   alloc_of_free_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      adm_s4_i.alloc |-> !charged_q[s4_mshr] || release_i[s4_mshr]);
+      adm_s4_i.alloc |-> !charged_q[s4_mshr] || freed[s4_mshr]);
   logic [Parts-1:0] admit_prev_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -81,6 +81,7 @@ module tb_credit
   svl2_adm_event_t [Banks-1:0] adm_s4;
   svl2_adm_hint_t [Banks-1:0] adm_s3;
   logic [Banks-1:0][Mshrs-1:0] release_pulse;
+  logic [Banks-1:0][Mshrs-1:0] entry_free;
   logic [Banks-1:0] retry_valid;
   part_id_t [Banks-1:0] retry_part;
   requester_t [Banks-1:0] retry_src;
@@ -166,7 +167,7 @@ module tb_credit
         .part_mshr_wr_i (part_mshr_wr),
         .adm_s4_i       (adm_s4[b]),
         .adm_s3_i       (adm_s3[b]),
-        .release_i      (release_pulse[b]),
+        .entry_free_i   (entry_free[b]),
         .rsv_valid_i    (rsv_valid[b]),
         .rsv_part_i     (rsv_part[b]),
         .admit_o        (admit[b]),
@@ -991,6 +992,9 @@ module tb_credit
     adm_s4 <= nx_s4;
     adm_s3 <= nx_s3;
     release_pulse <= nx_release;
+    for (int b = 0; b < Banks; b++) begin
+      for (int m = 0; m < Mshrs; m++) entry_free[b][m] <= !busy[b][m];
+    end
     retry_valid <= nx_retry_valid;
     retry_part <= nx_retry_part;
     retry_src <= nx_retry_src;
