@@ -45,9 +45,11 @@ Units
      - Contents
    * - ``svl2_port``
      - one
-     - A link per core (``svl2_port_link``) with REQ queues and credit counters, an input
-       arbiter per bank (``svl2_port_bank_arb``), the RSP and SNP merge per core, the SNPRSP
-       and ACK buffers, and the io bridge in the io build
+     - Wrapper of a link per core (``svl2_port_link``) with REQ queues, credit counters, the
+       RSP and SNP merge and the SNPRSP and ACK buffers, an input arbiter per bank
+       (``svl2_port_bank_arb``), the SNPRSP and ACK arbiters per bank with their output
+       registers and the write outcome decode (``svl2_port_fwd``), and the io bridge in the io
+       build
    * - ``svl2_bank``
      - per bank
      - Wrapper of the seven units below
@@ -69,7 +71,8 @@ Units
        (``svl2_mshr_victim``) and the free entries with the age order (``svl2_mshr_free``)
    * - ``svl2_quota``
      - per bank
-     - MSHR use per partition and the registered PART_MSHR admission flags
+     - MSHR use per partition, the end of a charge when the MSHR unit's free flag of the entry
+       rises, and the registered PART_MSHR admission flags
    * - ``svl2_credit``
      - per bank
      - Pending retries per partition and requester, retry gate, credit arbiter, credit offer
@@ -133,7 +136,8 @@ Responses and snoops leave each bank through per-core queues. For each core the 
 the two banks' heads round-robin, a whole message at a time, and sends one or two beats against the
 core's RSP or SNP credits. RSP leaves through one output register per core. The port sets the RSP
 ``bank`` field from the bank it took the message from. Snoop responses are buffered whole,
-``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores.
+``snprsp_slots`` per core, and passed to their bank one per cycle per bank, round-robin over cores
+(``svl2_port_fwd``).
 A dirty snoop response waits in its slot while the data unit writes a victim line into a
 write-back buffer of its bank, because the write-back buffer RAM has one write port. It also waits
 while the bank's MSHR unit stages the snoop data of an earlier response (section MSHR line data).
