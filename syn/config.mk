@@ -66,9 +66,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # no adder map: the platform one places HAxp5 cells, which its own don't-use list excludes
 export ADDER_MAP_FILE =
 
-# The port's links and bank arbiters have about 4,100 ports each, and the tag pipe about
-# 4,800, which a die sized by their cells cannot hold at the pin spacing of the IO placer, so
-# their die is sized by the ports.
+# The port's links and bank arbiters have about 4,100 ports each, its snoop response and ack
+# unit about 3,200 and the tag pipe about 4,800, which a die sized by their cells cannot hold
+# at the pin spacing of the IO placer, so their die is sized by the ports.
 ifeq ($(SVL2_TOP),svl2_port_link)
   export DIE_AREA = 0 0 110 110
   export CORE_AREA = 2 2 108 108
@@ -82,6 +82,9 @@ else ifeq ($(SVL2_TOP),svl2_port_bank_arb)
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
   export SETUP_SLACK_MARGIN = 150
+else ifeq ($(SVL2_TOP),svl2_port_fwd)
+  export DIE_AREA = 0 0 90 90
+  export CORE_AREA = 2 2 88 88
 else ifeq ($(SVL2_TOP),svl2_tagpipe)
   export DIE_AREA = 0 0 130 130
   export CORE_AREA = 2 2 128 128

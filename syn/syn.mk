@@ -45,11 +45,12 @@ synth-timing:
 
 # layout of the pnr build, unit by unit, because the whole block is far above the 40,000
 # cells of one layout run; each unit is its own top at the pnr parameters, from the same config
-# and SDC. The port is laid out as its links and bank arbiters, because it is above the limit
-# as one unit. Runs for hours and never in ci; PNR_UNITS=svl2_csr runs one unit. Every unit
-# is run, and the target fails at the end if any of them failed or is not clean.
+# and SDC. The port is laid out as its links, bank arbiters and snoop response and ack unit,
+# because it is above the limit as one unit. Runs for hours and never in ci; PNR_UNITS=svl2_csr
+# runs one unit. Every unit is run, and the target fails at the end if any of them failed or is
+# not clean.
 PNR_UNITS ?= svl2_csr svl2_cmo_seq svl2_tokens svl2_quota svl2_credit svl2_snoop svl2_mshr \
-  svl2_tagpipe svl2_data svl2_mem svl2_port_bank_arb svl2_port_link
+  svl2_tagpipe svl2_data svl2_mem svl2_port_bank_arb svl2_port_link svl2_port_fwd
 
 pnr:
 	@failed=""; \
