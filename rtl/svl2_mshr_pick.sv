@@ -64,7 +64,6 @@ module svl2_mshr_pick #(
     output svl2_pkg::wait_kind_e                wait_deq_kind_o
 );
 
-
   import svl2_pkg::*;
 
   localparam int unsigned SetBits = idx_bits(Cfg.sets);
@@ -73,34 +72,26 @@ module svl2_mshr_pick #(
   localparam int unsigned KindVictim = 1;
   localparam int unsigned KindPinned = 2;
 
-  // pass chosen for an entry
-  typedef enum logic [2:0] {
-    SelVread,
-    SelComplete,
-    SelGrant,
-    SelLine,
-    SelVictim,
-    SelPinned
-  } sel_e;
-
   function automatic logic [SetBits-1:0] set_of(line_addr_t line);
     return SetBits'(line >> BankBits);
   endfunction
 
-  // requester may be granted now
+  // requester may be granted now; the sum of products keeps the late inputs one level deep
   function automatic logic core_ok(requester_t src, logic [Cfg.cores-1:0] grant_ok,
                                    logic [Cfg.cores-1:0] rsp_ok);
-    logic ok;
-    ok = 1'b1;
+    logic gated;
+    logic ready;
+    gated = 1'b0;
+    ready = 1'b0;
     for (int unsigned c = 0; c < Cfg.cores; c++) begin
-      if (src == requester_t'(c)) begin
-        ok = grant_ok[c] && rsp_ok[c];
-      end
+      gated |= src == requester_t'(c);
+      ready |= (src == requester_t'(c)) && grant_ok[c] && rsp_ok[c];
     end
-    if ((Cfg.io_enable != 0) && src == requester_t'(RequesterIo)) begin
-      ok = io_rsp_ok_i;
+    if (Cfg.io_enable != 0) begin
+      gated |= src == requester_t'(RequesterIo);
+      ready |= (src == requester_t'(RequesterIo)) && io_rsp_ok_i;
     end
-    return ok;
+    return ready || !gated;
   endfunction
 
   function automatic logic set_busy(logic [SetBits-1:0] set, logic [PipeSets-1:0] valid,
@@ -123,150 +114,218 @@ module svl2_mshr_pick #(
     end
   end
 
-  // candidate passes per entry
-  logic [Cfg.mshrs-1:0] cand;
-  sel_e [Cfg.mshrs-1:0] cand_sel;
+  // list heads decoded from the flops, and the wait entries each entry could replay
+  logic [Cfg.mshrs-1:0][Kinds-1:0][Cfg.wait_entries-1:0] head_at;
+  logic [Cfg.mshrs-1:0][Kinds-1:0] list_ready;
+  logic [Cfg.mshrs-1:0][Cfg.wait_entries-1:0] wait_ready;
 
   always_comb begin
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
-      logic own_free;
-      logic ok;
-      logic line_go;
-      logic victim_go;
-      logic pinned_go;
-      own_free = !set_busy(set_of(req_i[m].line), pipe_set_valid_i, pipe_set_i);
-      ok = core_ok(req_i[m].src, grant_ok_i, rsp_ok_i);
-      line_go = list_valid_i[m][KindLine] && wait_go[list_head_i[m][KindLine]]
-                && (replay_i[m] || idle_i[m]);
-      victim_go = list_valid_i[m][KindVictim] && wait_go[list_head_i[m][KindVictim]] &&
-          !vic_lock_i[m];
-      pinned_go = list_valid_i[m][KindPinned] && wait_go[list_head_i[m][KindPinned]] && idle_i[m];
-      cand[m] = 1'b1;
-      cand_sel[m] = SelVread;
-      if (own_free && vic_lock_i[m] && l2_dirty_i[m] && wbuf_held_i[m] && !vread_issued_i[m]
-          && (!cmo_i[m] || hold_i[m])) begin
-        cand_sel[m] = SelVread;
-      end else if (own_free && complete_i[m]) begin
-        cand_sel[m] = SelComplete;
-      end else if (own_free && grant_i[m] && ok) begin
-        cand_sel[m] = SelGrant;
-      end else if (line_go) begin
-        cand_sel[m] = SelLine;
-      end else if (victim_go) begin
-        cand_sel[m] = SelVictim;
-      end else if (pinned_go) begin
-        cand_sel[m] = SelPinned;
-      end else begin
-        cand[m] = 1'b0;
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        for (int unsigned w = 0; w < Cfg.wait_entries; w++) begin
+          head_at[m][k][w] = list_head_i[m][k] == WaitBits'(w);
+        end
+      end
+      list_ready[m][KindLine] = list_valid_i[m][KindLine] && (replay_i[m] || idle_i[m]);
+      list_ready[m][KindVictim] = list_valid_i[m][KindVictim] && !vic_lock_i[m];
+      list_ready[m][KindPinned] = list_valid_i[m][KindPinned] && idle_i[m];
+      wait_ready[m] = '0;
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        wait_ready[m] |= list_ready[m][k] ? head_at[m][k] : '0;
       end
     end
   end
 
-  // op arbiter
+  // passes ready per entry, highest priority first, at most one set per entry
+  logic [Cfg.mshrs-1:0] take_vread;
+  logic [Cfg.mshrs-1:0] take_complete;
+  logic [Cfg.mshrs-1:0] take_grant;
+  logic [Cfg.mshrs-1:0] take_line;
+  logic [Cfg.mshrs-1:0] take_victim;
+  logic [Cfg.mshrs-1:0] take_pinned;
+  logic [Cfg.mshrs-1:0] take_own;
+  logic [Cfg.mshrs-1:0] own_ok;
+  logic [Cfg.mshrs-1:0][Kinds-1:0] list_go;
+  logic [Cfg.mshrs-1:0] cand;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      logic own_free;
+      logic vread_ready;
+      own_free = !set_busy(set_of(req_i[m].line), pipe_set_valid_i, pipe_set_i);
+      own_ok[m] = core_ok(req_i[m].src, grant_ok_i, rsp_ok_i);
+      vread_ready = vic_lock_i[m] && l2_dirty_i[m] && wbuf_held_i[m] && !vread_issued_i[m]
+          && (!cmo_i[m] || hold_i[m]);
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        list_go[m][k] = list_ready[m][k] && |(head_at[m][k] & wait_go);
+      end
+
+      take_vread[m] = own_free && vread_ready;
+      take_complete[m] = own_free && !vread_ready && complete_i[m];
+      take_grant[m] = own_free && !vread_ready && !complete_i[m] && grant_i[m] && own_ok[m];
+      take_own[m] = take_vread[m] || take_complete[m] || take_grant[m];
+      take_line[m] = !take_own[m] && list_go[m][KindLine];
+      take_victim[m] = !take_own[m] && !list_go[m][KindLine] && list_go[m][KindVictim];
+      take_pinned[m] = !take_own[m] && !list_go[m][KindLine] && !list_go[m][KindVictim]
+          && list_go[m][KindPinned];
+
+      // the same as take_own or any list going, with the list heads folded into one mask
+      cand[m] = own_free && (vread_ready || complete_i[m] || (grant_i[m] && own_ok[m]))
+          || |(wait_ready[m] & wait_go);
+    end
+  end
+
+  // pass fields per entry, ready before the grant; they are read only for the granted entry,
+  // so the list passes need not check the own passes above them
+  pipe_kind_e [Cfg.mshrs-1:0] pass_kind;
+  logic [Cfg.mshrs-1:0] pass_rsv;
+  logic [Cfg.mshrs-1:0] pass_replay;
+  logic [Cfg.mshrs-1:0][Cfg.wait_entries-1:0] pass_wait;
+  svl2_bank_req_t [Cfg.mshrs-1:0] pass_req;
+
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      if (take_vread[m]) begin
+        pass_kind[m] = OP_VREAD;
+        pass_rsv[m] = 1'b0;
+      end else if (take_complete[m]) begin
+        pass_kind[m] = (need_fill_i[m] || io_install_i[m]) ? OP_FILL : OP_SNPDONE;
+        pass_rsv[m] = own_ok[m];
+      end else if (take_grant[m]) begin
+        pass_kind[m] = OP_GRANT;
+        pass_rsv[m] = 1'b1;
+      end else begin
+        pass_kind[m] = OP_REQ;
+        pass_rsv[m] = 1'b1;
+      end
+      pass_replay[m] = take_line[m] && replay_i[m];
+      if (!take_own[m] && list_go[m][KindLine]) begin
+        pass_wait[m] = head_at[m][KindLine];
+      end else if (!take_own[m] && list_go[m][KindVictim]) begin
+        pass_wait[m] = head_at[m][KindVictim];
+      end else if (!take_own[m]) begin
+        pass_wait[m] = head_at[m][KindPinned];
+      end else begin
+        pass_wait[m] = '0;
+      end
+      pass_req[m] = take_own[m] ? req_i[m] : '0;
+      for (int unsigned w = 0; w < Cfg.wait_entries; w++) begin
+        pass_req[m] |= pass_wait[m][w] ? wait_req_i[w] : '0;
+      end
+    end
+  end
+
+  // op arbiter, round robin from above the last winner
+  logic [Cfg.mshrs-1:0] op_last_q;
+  logic [Cfg.mshrs-1:0] op_above;
+  logic [Cfg.mshrs-1:0][Cfg.mshrs-1:0] op_ahead;
   logic [Cfg.mshrs-1:0] op_grant;
   logic                 op_any;
   logic [ MshrBits-1:0] op_idx;
-  sel_e                 op_sel;
   logic                 op_accept;
 
-  svl2_rr_arb #(
-      .Width(Cfg.mshrs)
-  ) u_op_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (cand),
-      .advance_i(op_accept),
-      .grant_o  (op_grant),
-      .valid_o  (op_any)
-  );
+  always_comb begin
+    op_above = '0;
+    for (int unsigned m = 1; m < Cfg.mshrs; m++) begin
+      op_above[m] = op_above[m-1] || op_last_q[m-1];
+    end
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      for (int unsigned n = 0; n < Cfg.mshrs; n++) begin
+        op_ahead[m][n] = (op_above[n] == op_above[m]) ? (n < m) : op_above[n];
+      end
+    end
+  end
+
+  // the grant is one AND per entry over the candidates ahead of it, so no carry chain
+  always_comb begin
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      op_grant[m] = cand[m] && !(|(cand & op_ahead[m]));
+    end
+  end
+
+  assign op_any = |cand;
+  assign op_accept = op_any && op_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_last_q <= Cfg.mshrs'(1) << (Cfg.mshrs - 1);
+    end else if (op_accept) begin
+      op_last_q <= op_grant;
+    end
+  end
 
   always_comb begin
     op_idx = '0;
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
       if (op_grant[m]) begin
-        op_idx = MshrBits'(m);
+        op_idx |= MshrBits'(m);
       end
     end
   end
 
-  assign op_sel = cand_sel[op_idx];
-  assign op_valid_o = op_any;
-  assign op_accept = op_any && op_ready_i;
-
+  // op fields by AND-OR over the one-hot grant; with no candidate they are those of entry 0
+  // as a victim read
   always_comb begin
-    logic [WaitBits-1:0] head;
+    logic [3:0] kind;
+    kind = op_any ? '0 : OP_VREAD;
     op_o = '0;
     op_o.mshr = MaxMshrIdBits'(op_idx);
-    op_o.req = req_i[op_idx];
-    op_o.fill_err = fill_err_i[op_idx];
-    op_o.snp_keep = MaxCores'(keep_i[op_idx]);
-    op_o.snp_dirty = snp_dirty_i[op_idx];
-    op_o.way = 16'(way_i[op_idx]);
-    op_o.wbuf = MaxWbufIdBits'(wbuf_i[op_idx]);
-    op_o.victim_line = vic_line_i[op_idx];
-    head = '0;
-    case (op_sel)
-      SelVread: begin
-        op_o.kind = OP_VREAD;
+    if (!op_any) begin
+      op_o.req = req_i[0];
+      op_o.fill_err = fill_err_i[0];
+      op_o.snp_keep = MaxCores'(keep_i[0]);
+      op_o.snp_dirty = snp_dirty_i[0];
+      op_o.way = 16'(way_i[0]);
+      op_o.wbuf = MaxWbufIdBits'(wbuf_i[0]);
+      op_o.victim_line = vic_line_i[0];
+    end
+    for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
+      if (op_grant[m]) begin
+        kind |= pass_kind[m];
+        op_o.rsv |= pass_rsv[m];
+        op_o.replay |= pass_replay[m];
+        op_o.req |= pass_req[m];
+        op_o.fill_err |= fill_err_i[m];
+        op_o.snp_keep |= MaxCores'(keep_i[m]);
+        op_o.snp_dirty |= snp_dirty_i[m];
+        op_o.way |= 16'(way_i[m]);
+        op_o.wbuf |= MaxWbufIdBits'(wbuf_i[m]);
+        op_o.victim_line |= vic_line_i[m];
       end
-      SelComplete: begin
-        op_o.kind = (need_fill_i[op_idx] || io_install_i[op_idx]) ? OP_FILL : OP_SNPDONE;
-        op_o.rsv  = core_ok(req_i[op_idx].src, grant_ok_i, rsp_ok_i);
-      end
-      SelGrant: begin
-        op_o.kind = OP_GRANT;
-        op_o.rsv  = 1'b1;
-      end
-      default: begin
-        case (op_sel)
-          SelLine:   head = list_head_i[op_idx][KindLine];
-          SelVictim: head = list_head_i[op_idx][KindVictim];
-          default:   head = list_head_i[op_idx][KindPinned];
-        endcase
-        op_o.kind = OP_REQ;
-        op_o.rsv = 1'b1;
-        op_o.req = wait_req_i[head];
-        op_o.replay = (op_sel == SelLine) && replay_i[op_idx];
-      end
-    endcase
+    end
+    op_o.kind = pipe_kind_e'(kind);
   end
+
+  assign op_valid_o = op_any;
 
   // the pass taken, per entry
   always_comb begin
     for (int unsigned m = 0; m < Cfg.mshrs; m++) begin
       logic own_accept;
-      own_accept = op_accept && (op_idx == MshrBits'(m));
-      pass_taken_o[m] = own_accept && (op_sel == SelComplete || op_sel == SelGrant);
-      line_taken_o[m] = own_accept && op_sel == SelLine;
-      vread_taken_o[m] = own_accept && op_sel == SelVread;
+      own_accept = op_accept && op_grant[m];
+      pass_taken_o[m] = own_accept && (take_complete[m] || take_grant[m]);
+      line_taken_o[m] = own_accept && take_line[m];
+      vread_taken_o[m] = own_accept && take_vread[m];
     end
   end
 
   // pop the replayed waiter when its pass is taken
   always_comb begin
-    wait_deq_o = 1'b0;
+    wait_deq_o = op_accept && |(op_grant & (take_line | take_victim | take_pinned));
     wait_deq_holder_o = op_idx;
     wait_deq_kind_o = WAIT_LINE;
-    if (op_accept) begin
-      case (op_sel)
-        SelLine: begin
-          wait_deq_o = 1'b1;
-          wait_deq_kind_o = WAIT_LINE;
-        end
-        SelVictim: begin
-          wait_deq_o = 1'b1;
-          wait_deq_kind_o = WAIT_VICTIM;
-        end
-        SelPinned: begin
-          wait_deq_o = 1'b1;
-          wait_deq_kind_o = WAIT_PINNED;
-        end
-        default: wait_deq_o = 1'b0;
-      endcase
+    if (op_accept && |(op_grant & take_victim)) begin
+      wait_deq_kind_o = WAIT_VICTIM;
+    end else if (op_accept && |(op_grant & take_pinned)) begin
+      wait_deq_kind_o = WAIT_PINNED;
     end
   end
 
 `ifndef SYNTHESIS
+  op_grant_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(op_grant));
+  op_grant_in_cand_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (op_grant & ~cand) == '0);
   replay_pops_waiter_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_deq_o == (op_accept && op_o.kind == OP_REQ));
