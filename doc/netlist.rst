@@ -141,10 +141,14 @@ The check fails on the first unknown or high-impedance bit of any of them.
 Results
 -------
 
-The netlist was synthesized from this tree with ``make synth SYN_BUILD=pnr JOBS=2``, and the
+The netlist was synthesized with ``make synth SYN_BUILD=pnr JOBS=2`` from an earlier tree, and the
 two steps of ``make netlist-check`` were run as ``make netlist-xstart`` and
 ``make netlist-test``, on a machine shared with other builds and tests (load average 21 to 35
 on eight cores).
+Since that tree the bank arbiter's pick, the MSHR unit's pass pick, the port's snoop response and
+acknowledge unit and the quota's release have changed, each proved cycle-exact with the logic it
+replaced (Saverne-L2 Verification and Implementation, section Synthesis and layout), and the two
+steps have not been run again on a netlist of this tree.
 
 .. list-table:: Netlist check results
    :header-rows: 1
@@ -178,6 +182,6 @@ Before the conversion, Verilator 5.052 was still elaborating the netlist with th
 cell models when it was stopped after 80 minutes (53 minutes of CPU), so that build never
 reached C++. With the output of the ``u_mem.live_q`` flop forced to X for 30 ns after reset, the
 X start failed as it should on an earlier netlist, on BREADY, RREADY and PREADY. The same smoke
-test on the RTL at CfgPnr, built with Verilator from this tree, also passes in 4,369 cycles,
+test on the RTL at CfgPnr, built with Verilator from the same tree, also passes in 4,369 cycles,
 with every count that the testbench prints equal to the netlist run. No fault has been planted
 in the gate netlist to show the smoke test failing on it.

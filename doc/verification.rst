@@ -127,26 +127,25 @@ equivalent. The rows M31 to M48 were drawn with
 ``python3 dv/mutants/draw.py --per-unit 2 --seed 2026`` over the register file, credit, quota, token, replacement, maintenance and io units, as ``dv/mutants/README.md`` records.
 
 ``make ci``, run by ``.ci/run`` on a clean clone with an empty HOME and an empty compiler cache,
-took 1,632 s (27.2 minutes) on an eight-core machine that was also running one layout: 431 s up
-to the top-level tests, most of it the unit tests on coverage models (365 s), 591 s for the two
-top-level lists side by side, then about 610 s for the coverage report and the 48 planted faults
-(44 killed, 2 proved equivalent, 2 waived). The planted faults build with the coverage flags of the CI tests, so that
+took 1,996 s (33.3 minutes) on an eight-core machine that was also running one layout route and
+the full build's synthesis: 603 s up to the top-level tests, most of it the unit tests on
+coverage models (496 s), 616 s for the two top-level lists side by side, then the coverage report
+and the 48 planted faults (44 killed, 2 proved equivalent, 2 waived). The planted faults build with the coverage flags of the CI tests, so that
 they find the objects of the CI builds in the compiler cache.
 
 Synthesis and layout
 --------------------
 
-``make synth JOBS=2`` of the full build gives 447,308 cells and 240 macros (120 data
-RAM, 72 tag RAM and write-back buffer, 48 MSHR line RAM macros) in 3,342 s, with a worst setup
-slack of 245.1 ps before placement and no failing endpoint. The worst path is the write PSLVERR,
-decoded from PADDR in the APB access phase. Inside the block the worst paths start at the tag
-pipe's S1 and S2 op registers and end in the wait pool, the port's round-robin budgets, the token
-buckets and the scrub entries, all with more than 500 ps of slack. ``make synth SYN_BUILD=pnr
-JOBS=2`` gives 239,127 cells, 34 macros and 178.1 ps in 3,212 s, and ``make synth
-SYN_VARIANT=io JOBS=2`` of the io build 635,747 cells, 240 macros and 259.8 ps in 6,012 s, with
-the io write replay path from the bridge's slots through the port into S3 inside it. These three
-runs were made on the tree before the write-back buffer and MSHR line RAMs took their pins from
-flops.
+``make synth JOBS=2`` of the full build gives 472,733 cells and 240 macros (120 data RAM, 72 tag
+RAM, 48 write-back buffer and MSHR line RAM macros) in 1,910 s, with a worst setup slack of
+314.0 ps before placement and no failing endpoint, and every macro input pin is driven by a flop
+or tied. The worst path is the write PSLVERR, decoded from PADDR in the APB access phase. Inside
+the block the worst paths run in the MSHR unit's wait pool and from the tag pipe's S3 op register
+into the token buckets, with more than 580 ps of slack. ``make synth SYN_BUILD=pnr JOBS=2`` gave
+239,127 cells, 34 macros and 178.1 ps in 3,212 s, and ``make synth SYN_VARIANT=io JOBS=2`` of
+the io build 635,747 cells, 240 macros and 259.8 ps in 6,012 s, with the io write replay path
+from the bridge's slots through the port into S3 inside it. These two runs were made on the tree
+before the write-back buffer and MSHR line RAMs took their pins from flops.
 
 The earlier runs of the full build missed the clock. The tree before the storage moves and
 timing fixes gave 553,343 cells and -1,079 ps with ``SYNTH_MEMORY_MAX_BITS=8320``. The integrated
@@ -239,192 +238,211 @@ and 0 ps at outputs. These delays are measured from the clock pin of one flop of
 (``-reference_pin``), not from the ideal clock. In the block the flops on the other side of a
 port are on the same balanced tree as the unit's own, so with propagated clocks they see about
 the unit's insertion delay at each corner. Measured from the ideal clock, every input arrives
-early by that delay, which stopped the first layout of ``svl2_mem`` on the tree before this one:
-3,255 endpoints fed from inputs missed hold by up to 123 ps at the fast corner, and hold repair
-stopped at its limit after 5,776 buffers. The skew inside a unit is left to the 100 ps minimum
-input delay.
+early by that delay, which stopped an earlier layout of ``svl2_mem``: 3,255 endpoints fed from
+inputs missed hold by up to 123 ps at the fast corner, and hold repair stopped at its limit after
+5,776 buffers. The skew inside a unit is left to the 100 ps minimum input delay.
 
-The port is above the 40,000 cells of one layout run, so it is laid out as its core links
-(``svl2_port_link``) and bank arbiters (``svl2_port_bank_arb``). The port's own logic around
-them, the snoop response and acknowledge arbiters of each bank with their output registers, is
-not laid out, and neither is the wiring of ``svl2_bank`` and ``svl2_top``. Their timing is
-measured only by ``make synth`` of the full build, before placement. The units synthesized
-alone on this tree are all below the limit: ``svl2_data`` 29,962 cells, ``svl2_mem`` 24,590,
-``svl2_mshr`` 23,570, ``svl2_tagpipe`` 17,073, ``svl2_csr`` 10,102, ``svl2_port_link`` 7,447,
-``svl2_cmo_seq`` 2,970 and ``svl2_port_bank_arb`` 2,921.
+Hold is repaired after clock tree synthesis and after global routing on estimated wires, and the
+repair aims 20 ps above zero (``HOLD_SLACK_MARGIN`` of the flow). Without the margin the tag
+pipe's routed paths from the tag RAM pin flops to the macro pins came out up to 5.0 ps short of
+the macro's 50 ps hold time at the fast corner on 35 endpoints, because the repair had found no
+violation on the estimated wires.
 
-The links and bank arbiters have 4,102 ports each, more than the edge of a die sized by their
-cells can hold at the pin spacing of the IO placer (2,312 and 1,412 places), so their die is
-sized by the ports. The link's die is 110 um square, with pins on M4 at the sides and M5 at the
-top and bottom. The bank arbiter's die is 70 um square, with pins on M4 and M6 at the sides and
-M5 and M7 at the top and bottom, at the same spacing of two tracks (4,976 places). M6 and M7 are
-within the routing layers (M2 to M7), but no die with pins on them has been routed. The tag pipe has 4,828 ports against 4,176 places, and its die is 130 um
-square. Macros are placed with a halo of 5 um. With 2 um, the data unit's macros were
-stacked with rows of 1.1 um between the halos of the power grid, which no strap reached.
+The units of the block and the parts they hold are listed in the Architecture Reference. The port
+is above the 40,000 cells of one layout run, so it is laid out as its core links
+(``svl2_port_link``), its bank arbiters (``svl2_port_bank_arb``) and its snoop response and
+acknowledge unit (``svl2_port_fwd``), and ``svl2_port`` holds only their instances and wiring.
+``svl2_bank`` and ``svl2_top`` hold instances and wiring, and the one piece of logic outside every
+laid-out unit is the snoop response hold of each bank (``snprsp_hold_o`` of ``svl2_bank``, an OR
+of three terms). Paths that cross units, and that hold, are timed only by ``make synth`` of the
+full build, before placement.
 
-The layouts of this tree are listed below, each with a commit that holds the RTL and flow
-files of its run. Between 3a5a8be and 18d2600 only ``syn/config.mk``, ``syn/syn.mk``,
-``syn/pnr_report.tcl`` and the documents changed, and ``syn/config.mk`` only for the port units
-and for units with macros. The later commits change the register file's read decode, the tag
-pipe's decision on maintenance steps and replays, and the closed flags that the MSHR unit gives
-the tag pipe.
+The links and bank arbiters have 4,102 ports each, the snoop response and acknowledge unit 3,238
+and the tag pipe 4,828, more than the edge of a die sized by their cells can hold at the pin
+spacing of the IO placer, so their die is sized by the ports: 110 um square for the link, 90 um
+for the snoop response unit and 130 um for the tag pipe, with pins on M4 at the sides and M5 at
+the top and bottom. The bank arbiter's die is 70 um square, with pins on M4 and M6 at the sides
+and M5 and M7 at the top and bottom at the same spacing of two tracks (4,976 places). Macros are
+placed with a halo of 5 um. With 2 um, the data unit's macros were stacked with rows of 1.1 um
+between the halos of the power grid, which no strap reached.
 
-.. list-table::
+The bank arbiter takes its winner straight from the eligibility and a mask per candidate of the
+candidates picked before it. The masks are decoded from the age order, the budgets and the
+round-robin pointer, which are all flops, so the set compare from ``busy_set_i`` passes one
+and-or level before the select of the 634-bit op instead of the class choice, the budget refill
+and the round robin. The MSHR unit's pass pick prepares the fields of each entry's pass from its
+flops beside the grant and gathers ``op_o`` by AND-OR over a one-hot grant, instead of encoding
+the winner's index and muxing by it and by the head of its wait list. Both are cycle-exact with
+the logic they replace. The arbiter was checked by Yosys (``equiv_make``, ``equiv_simple``,
+``equiv_induct``) with the state flops matched at CfgPnr, CfgFull, CfgSmall and CfgFullIo, and
+the pick by a combinational miter of every output and the next state with the pointer flop cut,
+unsatisfiable in ABC at CfgPnr, CfgSmall and CfgFull. The moves of the port's and the bank's own
+logic into ``svl2_port_fwd`` and ``svl2_quota`` were checked the same way, with the unchanged
+units as black boxes, at every configuration of the package.
+
+.. list-table:: Worst setup slack at WC on ``op_o`` before and after the restructured picks
    :header-rows: 1
 
    * - unit
-     - attempt, commit
-     - outcome
-   * - ``svl2_mem``
-     - second, 3a5a8be
-     - clock tree of 4,690 sinks in four buffer levels, with no setup or hold violation left
-       for repair after it, and global routing finished. The run was stopped by hand in the
-       first iteration of detailed routing, so it has no layout report
-   * - ``svl2_data``
-     - first, 3a5a8be
-     - stopped in the power grid (PDN-0179, rows between stacked macros not repaired). The
-       second attempt, with the 5 um halo of 8460839, was not run
-   * - ``svl2_port_bank_arb``
-     - first, f467d22
-     - stopped in IO placement (PPL-0024, 4,102 pins for 1,412 places)
-   * - ``svl2_port_link``
-     - first, f467d22
-     - stopped in IO placement (PPL-0024, 4,102 pins for 2,312 places)
-   * - ``svl2_port_bank_arb``
-     - second, 8460839
-     - routed in 6,184 s: 6,618 cells, all 9,398 signal nets routed, no router DRC violation,
-       hold slack of 73.4 ps at WC and 27.1 ps at BC and setup slack of 424.8 ps at BC, but
-       -83.2 ps of setup slack at WC with 633 failing endpoints, every one a bit of ``op_o``
-       (below)
-   * - ``svl2_port_link``
-     - second, 8460839
-     - clean in 4,470 s: 10,606 cells, all 12,283 signal nets routed, no router DRC
-       violation, setup and hold slack of 403.1 ps and 68.3 ps at WC and 696.0 ps and 24.3 ps
-       at BC
-   * - ``svl2_csr``
-     - first, f467d22
-     - stopped by hand in detailed routing with ``svl2_mem``, after the first iteration had
-       left 2,679 violations
-   * - ``svl2_csr``
-     - second, f4964e2
-     - clean in 2,870 s: 12,219 cells, all 12,594 signal nets routed, no router DRC
-       violation, setup and hold slack of 222.0 ps and 76.1 ps at WC and 609.3 ps and 27.6 ps
-       at BC
-   * - ``svl2_cmo_seq``
-     - first, 18d2600
-     - clean in 830 s: 2,970 cells, all 3,094 signal nets routed, no router DRC violation,
-       setup and hold slack of 627.8 ps and 83.7 ps at WC and 801.7 ps and 31.7 ps at BC
-   * - ``svl2_tagpipe``
-     - first, 18d2600 with the first half of the maintenance fix, die sized by its cells
-     - stopped in IO placement (PPL-0024, 4,828 pins for 4,176 places)
-   * - ``svl2_tagpipe``
-     - second, a377386
-     - routed in 4,874 s: 20,611 cells and 5 macros, all 22,677 signal nets routed, no router
-       DRC violation, setup and hold slack of 79.2 ps and 59.3 ps at WC and setup slack of
-       538.9 ps at BC, but -5.0 ps of hold slack at BC on 35 endpoints (below). The kernel's
-       out-of-memory killer stopped its detailed routing once, while top-level builds ran
-       beside it, and the run was resumed from its global routing database
-   * - ``svl2_mshr``
-     - first, 18d2600
-     - after global routing, -94.4 ps of setup slack at WC on ``op_o``, a path from the unit's
-       inputs through the pass pick to its outputs. Stopped by hand in the first iteration of
-       detailed routing to free memory for the tag pipe, so it has no layout report
-   * - ``svl2_data``
-     - second, 18d2600
-     - with the 5 um halo, the power grid passed. Stopped by hand in global routing to free
-       memory for the tag pipe, so it has no layout report
-
-``svl2_port_link``, ``svl2_csr`` and ``svl2_cmo_seq`` are the units of this tree laid out
-clean. Each of the 35 hold misses of the tag pipe is on a path from a pin flop of the tag RAM to
-its macro pin (33 write data, one write enable and one read enable). The path has no logic and
-meets the macro's hold time of 50 ps at the fast corner up to 5.0 ps short, with the macro's
-clock pin up to 7 ps later than the flop's. Hold repair after clock tree synthesis inserted 169
-buffers, and the repair after global routing found no violation on estimated wires, so the
-miss appeared only with the routed wires. A hold margin for the repair (``HOLD_SLACK_MARGIN``
-of the flow) has not been tried.
-
-The link's RTL is the same on this tree as on 8460839. In the bank arbiter of 8460839 the flow's
-own reports showed a setup miss that repair could not close: -153.9 ps after placement, -99.9 ps
-after clock tree synthesis and -83.2 ps after routing at the slow corner, on every bit of
-``op_o``. The path runs combinationally from ``busy_set_i`` through the set compare, the
-eligibility of each candidate, the winner pick and the select of the 634-bit op to ``op_o``,
-which goes on to the tag pipe's early S1 choice. It took about 1,100 ps inside the arbiter,
-against the 950 ps that the port delays leave for a path from an input to an output. In the
-block the same path runs from the tag pipe's stage registers through the pick into the tag RAM
-pin flops and meets the clock in ``make synth`` of the full build, so the unit's port delays
-give it less time than the block does. Its slack after placement in the block has not been
-measured.
-
-On this tree the arbiter takes its winner straight from the eligibility and a mask per
-candidate of the candidates picked before it. The masks are decoded from the age order, the
-budgets and the round-robin pointer, which are all flops, so the set compare passes one and-or
-level before the op select instead of the class choice, the budget refill and the round robin.
-The unit is cycle-exact with the arbiter of 8460839, by a Yosys equivalence check with the state
-flops matched at CfgPnr, CfgFull, CfgSmall and CfgFullIo. It has 2,921 cells after synthesis and
-the following worst setup slack at the slow corner on ``op_o``, first on the 110 um die and then
-on its own 70 um die. On the smaller die the wire from the ``busy_set_i`` pins and the spread of
-the winners to the 634 bits of ``op_o`` are shorter, and the repair after clock tree synthesis
-aims 150 ps above zero (``SETUP_SLACK_MARGIN`` of the flow). It has not been routed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - 8460839, 110 um (ps)
-     - this tree, 110 um (ps)
-     - this tree, 70 um (ps)
-   * - synthesis, before placement
+     - before placement (ps)
+     - after placement (ps)
+     - after clock tree synthesis (ps)
+     - routed (ps)
+   * - ``svl2_port_bank_arb`` before the new pick (8460839), 110 um die
      - 133.1
-     - 372.2
-     - 372.2
-   * - after placement
      - -153.9
-     - -56.0
-     - 98.5
-   * - after clock tree synthesis
      - -99.9
+     - -83.2
+   * - ``svl2_port_bank_arb`` with the new pick, 110 um die
+     - 372.2
+     - -56.0
      - 5.4
+     - not routed
+   * - the same, 70 um die, repair 150 ps above zero
+     - 372.2
+     - 98.5
      - 143.7
+     - 141.3
+   * - ``svl2_mshr`` before the new pick (cb8458f, and 18d2600 for the layout)
+     - -90.6
+     - not kept
+     - not kept
+     - -94.4 after global routing
+   * - ``svl2_mshr`` with the new pick
+     - 168.5
+     - 27.2
+     - 26.3
+     - 14.2 (0.7 after global routing)
 
-On earlier trees, with the port delays measured from the ideal clock, ``svl2_csr``,
-``svl2_tokens`` (7,554 cells), ``svl2_quota``, ``svl2_credit`` and ``svl2_snoop`` were laid out
-with every signal net routed, no router DRC violation and positive setup and hold slack at both
-corners. The quota, credit and snoop units were run on the tree before the tag pipe and MSHR
-split.
+The bank arbiter's pick lost about 430 ps to placement on the 110 um die, in the wire from the
+``busy_set_i`` pins and in the spread of the winners to the 634 bits of ``op_o`` across a die
+that its 2,900 cells fill thinly. On the 70 um die the same RTL gave 154 ps more after
+placement. ``SETUP_SLACK_MARGIN`` of 150 ps is set for this unit alone.
+
+The routed MSHR unit's worst setup path at WC is the recovery check of the asynchronous reset
+from ``rst_ni``, which is timed as data from placement on, at 14.2 ps. Its slack after
+placement and clock tree synthesis was on ``op_o``.
+
+The layouts of this tree are below, each from ``make pnr-unit SYN_TOP=<unit> JOBS=2`` or a
+resumed run of the same flow, with the commit that holds its RTL and flow files.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - cells
-     - setup WC (ps)
-     - hold WC (ps)
-     - setup BC (ps)
-     - hold BC (ps)
-   * - svl2_tokens
-     - 7,554
-     - 222.6
-     - 18.8
-     - 624.1
-     - 39.0
-   * - svl2_quota
-     - 2,275
-     - 424.7
-     - 27.6
-     - 712.8
-     - 31.7
-   * - svl2_credit
-     - 3,633
-     - 136.4
-     - 15.8
-     - 583.7
-     - 27.2
-   * - svl2_snoop
-     - 7,122
-     - 463.4
-     - 15.9
-     - 710.9
-     - 32.2
+     - commit
+     - cells, macros
+     - signal nets routed, DRC
+     - setup / hold WC (ps)
+     - setup / hold BC (ps)
+     - flow run time (s)
+   * - ``svl2_tagpipe``
+     - cb8458f
+     - 21,074, 5
+     - 23,140 of 23,140, none
+     - 83.1 / 71.2
+     - 542.7 / 4.8
+     - 6,953
+   * - ``svl2_mshr``
+     - 4bcf675
+     - 25,428, 0
+     - 26,698 of 26,698, none
+     - 14.2 / 75.4
+     - 502.5 / 28.2
+     - 5,908
+   * - ``svl2_port_bank_arb``
+     - bc60721
+     - 6,255, 0
+     - 9,035 of 9,035, none
+     - 141.3 / 87.4
+     - 537.3 / 32.9
+     - 4,050
+   * - ``svl2_port_fwd``
+     - b4d209c
+     - 14,808, 0
+     - 16,899 of 16,899, none
+     - 392.7 / 79.6
+     - 692.2 / 29.8
+     - 6,450
+   * - ``svl2_tokens``
+     - cb8458f
+     - 7,234, 0
+     - 7,483 of 7,483, none
+     - 204.2 / 97.8
+     - 616.5 / 39.6
+     - 1,448
+   * - ``svl2_credit``
+     - cb8458f
+     - 3,630, 0
+     - 3,650 of 3,650, none
+     - 136.4 / 73.3
+     - 583.3 / 27.2
+     - 823
+   * - ``svl2_snoop``
+     - cb8458f
+     - 7,119, 0
+     - 7,744 of 7,744, none
+     - 462.5 / 85.6
+     - 711.6 / 32.2
+     - 3,331
+   * - ``svl2_quota``
+     - b4d209c
+     - 2,286, 0
+     - 2,432 of 2,432, none
+     - 436.0 / 93.2
+     - 718.7 / 37.1
+     - 580
+   * - ``svl2_cmo_seq``
+     - b4d209c
+     - 2,970, 0
+     - 3,094 of 3,094, none
+     - 627.8 / 83.7
+     - 801.7 / 31.7
+     - 963
+   * - ``svl2_port_link``
+     - 329bf2e, before the hold margin
+     - 10,606, 0
+     - 12,283 of 12,283, none
+     - 403.1 / 68.3
+     - 696.0 / 24.3
+     - 1,486
+   * - ``svl2_csr``
+     - f4964e2, before the hold margin
+     - 12,219, 0
+     - 12,594 of 12,594, none
+     - 222.0 / 76.1
+     - 609.3 / 27.6
+     - 2,870
+   * - ``svl2_mem``
+     - 329bf2e, before the hold margin
+     - clean in a run of ``make pnr``, whose report was not kept
+     -
+     -
+     -
+     -
+   * - ``svl2_data``
+     - cb8458f
+     - no layout report
+     -
+     -
+     -
+     -
+
+The RTL of ``svl2_port_link``, ``svl2_csr`` and ``svl2_mem`` has not changed since the runs
+listed, and the only change to their flow settings since then is the 20 ps hold repair margin.
+They were not run again with it. ``svl2_cmo_seq`` came out with the same figures with and without
+the margin.
+
+``svl2_data`` has no finished layout on this tree. Its run passed the power grid, placement and
+clock tree synthesis with no setup violation. The repair after clock tree synthesis inserted
+1,331 hold buffers, and the repair after global routing, which ran for 3,706 s, 99 more, and it
+left one write data pin of a data RAM macro at -1.6 ps of hold slack at the fast corner. On that
+path the macro's clock pin is 76 ps later than the pin flop's, because the clock tree gives the
+macros a branch of their own with one leaf buffer for four macros and 218 ps of slew at the macro
+clock pins. Its detailed routing reached 17.6 GB of memory in the first iteration and was stopped
+by the kernel's out-of-memory killer while the tag pipe's route ran beside it. It was not run
+again, because it cannot share the machine with another layout and the other routes were run
+first. ``make pnr`` therefore fails on this tree, naming ``svl2_data``.
 
 The ten worst endpoints of the full build, one per register, are these. The step column is the
 largest single delay on the path. Before placement a net into many macro pins has no buffers,

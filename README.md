@@ -108,24 +108,27 @@ is described in doc/verification.rst.
 | miss latency from REQ to the first RSP beat in the dirty stream, 50 cycles of memory latency, p50 / p99 | | 71 / 71 cycles | `make test`, stream_dirty_full |
 | the same in the stream with retries, from the granted request / from its first send | | 74 / 86 cycles, 361 / 657 cycles | `make test`, stream_retry_full |
 | WriteBack of a line just filled while three cores spin on it, core queue to COMP | 300 cycles (the test's bound) | 39 cycles | `make test`, spinlock_small and spinlock_full |
-| full build, standard cells and macros | | 447,308 cells, 240 macros | `make synth` |
-| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 245.1 ps, no failing endpoint, on the tree before the write-back buffer and MSHR line RAM pin flops (-1,071.3 ps before any RAM pin flops) | `make synth` |
-| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 239,127 cells, 34 macros | `make synth SYN_BUILD=pnr` |
-| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 178.1 ps, no failing endpoint | `make synth SYN_BUILD=pnr` |
+| full build, standard cells and macros | | 472,733 cells, 240 macros | `make synth` |
+| full build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 314.0 ps, no failing endpoint, every RAM macro pin from a flop or tied | `make synth` |
+| pnr build, standard cells and macros | under 40,000 for a whole-block layout | 239,127 cells, 34 macros, on the tree before the write-back buffer and MSHR line RAM pin flops | `make synth SYN_BUILD=pnr` |
+| pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 178.1 ps, no failing endpoint, on the same tree | `make synth SYN_BUILD=pnr` |
 | io build, standard cells and macros, and worst setup slack at 333 MHz before placement, the io replay path included | 0 ps or more | 635,747 cells, 240 macros, 259.8 ps, no failing endpoint, on the tree before the write-back buffer and MSHR line RAM pin flops | `make synth SYN_VARIANT=io` |
-| svl2_port_link laid out at the pnr build: signal nets routed, router DRC violations, worst setup / hold slack at WC and BC | every net, none, 0 ps or more | 12,283 of 12,283, none, 403.1 / 68.3 ps and 696.0 / 24.3 ps (10,606 cells) | `make pnr-unit SYN_TOP=svl2_port_link` |
-| svl2_csr laid out at the pnr build: signal nets routed, router DRC violations, worst setup / hold slack at WC and BC | every net, none, 0 ps or more | 12,594 of 12,594, none, 222.0 / 76.1 ps and 609.3 / 27.6 ps (12,219 cells) | `make pnr-unit SYN_TOP=svl2_csr` |
-| svl2_cmo_seq laid out at the pnr build, the same figures | every net, none, 0 ps or more | 3,094 of 3,094, none, 627.8 / 83.7 ps and 801.7 / 31.7 ps (2,970 cells) | `make pnr-unit SYN_TOP=svl2_cmo_seq` |
-| svl2_tagpipe laid out at the pnr build, the same figures | every net, none, 0 ps or more | 22,677 of 22,677, none, 79.2 / 59.3 ps and 538.9 / -5.0 ps, hold missed at BC on 35 endpoints, each a tag RAM macro pin fed by its pin flop (20,611 cells, 5 macros) | `make pnr-unit SYN_TOP=svl2_tagpipe` |
-| control outputs of the pnr netlist started from X, reset and 600 cycles after it | every one known | every one known, INIT_DONE read 132 cycles after reset | `make netlist-xstart` |
-| smoke test on the pnr netlist, standard cells as gates from their Liberty functions | passes | passes in 4,369 cycles, as on the RTL | `make netlist-test` |
+| units laid out clean at the pnr build: every signal net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 12 of 13 (unit rows below; svl2_port_link, svl2_csr and svl2_mem on the tree before the hold repair margin), svl2_data without a finished layout | `make pnr` |
+| svl2_tagpipe laid out: signal nets routed, router DRC violations, worst setup / hold slack at WC and at BC | every net, none, 0 ps or more | 23,140 of 23,140, none, 83.1 / 71.2 ps and 542.7 / 4.8 ps (21,074 cells, 5 macros) | `make pnr-unit SYN_TOP=svl2_tagpipe` |
+| svl2_mshr laid out, the same figures | every net, none, 0 ps or more | 26,698 of 26,698, none, 14.2 / 75.4 ps and 502.5 / 28.2 ps (25,428 cells) | `make pnr-unit SYN_TOP=svl2_mshr` |
+| svl2_port_bank_arb laid out, the same figures | every net, none, 0 ps or more | 9,035 of 9,035, none, 141.3 / 87.4 ps and 537.3 / 32.9 ps (6,255 cells) | `make pnr-unit SYN_TOP=svl2_port_bank_arb` |
+| svl2_port_fwd laid out, the same figures | every net, none, 0 ps or more | 16,899 of 16,899, none, 392.7 / 79.6 ps and 692.2 / 29.8 ps (14,808 cells) | `make pnr-unit SYN_TOP=svl2_port_fwd` |
+| svl2_tokens, svl2_credit, svl2_snoop, svl2_quota and svl2_cmo_seq laid out, the same figures | every net, none, 0 ps or more | every net, none, worst 136.4 / 73.3 ps at WC and 583.3 / 27.2 ps at BC (svl2_credit) | `make pnr-unit SYN_TOP=<unit>` |
+| svl2_port_link and svl2_csr laid out on the tree before the hold margin, the same figures | every net, none, 0 ps or more | 12,283 of 12,283, none, 403.1 / 68.3 ps and 696.0 / 24.3 ps (svl2_port_link, 10,606 cells); 12,594 of 12,594, none, 222.0 / 76.1 ps and 609.3 / 27.6 ps (svl2_csr, 12,219 cells) | `make pnr-unit SYN_TOP=<unit>` |
+| control outputs of the pnr netlist started from X, reset and 600 cycles after it | every one known | every one known, INIT_DONE read 132 cycles after reset, on a netlist of an earlier tree | `make netlist-xstart` |
+| smoke test on the pnr netlist, standard cells as gates from their Liberty functions | passes | passes in 4,369 cycles, as on the RTL, on a netlist of an earlier tree | `make netlist-test` |
 | io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
 | io whole-line writes of resident lines | | 0.250 lines per cycle | `make test VARIANT=io`, io_throughput_full |
 | io reads that miss, 40 cycles of memory latency | | 0.191 lines per cycle | `make unit-io`, full build |
 | io whole-line writes that miss | | 0.246 lines per cycle | `make unit-io`, full build |
-| longest wait of an io write on a line that cores 0 and 1 take in turn with ReadUnique | | 62 cycles (CfgSmallIo), 569 cycles (CfgFullIo) | `make test VARIANT=io`, io_write_locked_small and io_write_locked_full |
-| RTL line points hit, both builds | 90% per file and for the block | 99.9% (790 of 791), every file at least 96.4% | `make ci` (coverage report) |
-| RTL branch points hit, both builds | 90% per file and for the block | 99.9% (961 of 962), every file at least 98.5% | `make ci` (coverage report) |
+| longest wait of an io write on a line that cores 0 and 1 take in turn with ReadUnique | | 62 cycles (CfgSmallIo), 570 cycles (CfgFullIo) | `make test VARIANT=io`, io_write_locked_small and io_write_locked_full |
+| RTL line points hit, both builds | 90% per file and for the block | 99.9% (815 of 816), every file at least 96.4% | `make ci` (coverage report) |
+| RTL branch points hit, both builds | 90% per file and for the block | 99.9% (977 of 978), every file at least 98.5% | `make ci` (coverage report) |
 | test plan cover points hit | every point | 130 of 130 | `make ci` (coverage report) |
 | RTL lines and branches, cpu build alone / io build alone | | 99.5% and 97.1% / 99.9% and 99.4% | `make ci` (build reports) |
 
@@ -140,12 +143,12 @@ is described in doc/verification.rst.
 | io read misses | 0.191 lines per cycle at 40 cycles of memory latency against the slave's 0.25, because the bridge's line slots are held through the miss and the R return (no target is set) |
 | maintenance slot count | the one-in-eight limit counts the steps that the sequencer sends; replays of waiting steps and a step's own MSHR passes are arbitrated with the other MSHR passes |
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
-| timing | `make synth` of the full build and of the io build meet 333 MHz before placement (figures above), on the tree before the write-back buffer and MSHR line RAMs took their pins from flops; with those pin flops the memory unit alone gives 445.9 ps and the MSHR unit alone -601.7 ps, all of it on paths from its inputs through the pass pick to its outputs, which the unit's port delays leave a third of the cycle (`make synth SYN_TOP=svl2_mem` and `SYN_TOP=svl2_mshr`). The worst path of the block is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
+| timing | `make synth` of the full build meets 333 MHz before placement (figures above); the io build's figure is from the tree before the write-back buffer and MSHR line RAMs took their pins from flops. The MSHR unit alone gives -318.8 ps at the full build (106 failing endpoints, -601.7 ps before its pass pick was restructured), on paths from its inputs through the pass pick to its outputs, which the unit's port delays leave a third of the cycle (`make synth SYN_TOP=svl2_mshr`), and the memory unit alone 445.9 ps. The worst path of the block is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
 | RAM pins and miss path | of the revision in the Architecture Reference, this tree has every RAM pin from a flop, the S1 choice a cycle ahead of S1 merged with the port's pick, the MSHR line data in one RAM per beat with staging, the APB read flop with one wait state and the scrub check in S3. Fill forwarding (R16, R18), the AR of a miss at allocation with a dirty victim (R21) and early credits that name an MSHR (R17) are not built. Each was written twice and left out of this tree, for the figures and failures given in the two stream rows (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
-| layout | the release's layout of every unit is not met. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit. Of this tree svl2_port_link, svl2_csr and svl2_cmo_seq are laid out clean (figures above). svl2_tagpipe is routed with no DRC violation and meets setup at both corners, but misses hold by up to 5.0 ps at the fast corner on 35 endpoints, each a tag RAM macro pin driven straight by its pin flop. Hold repair after global routing found no violation on estimated wires, and a repair margin has not been tried. svl2_mem passed clock tree synthesis with no setup or hold violation and was stopped in detailed routing. svl2_data passed the power grid with a 5 um macro halo and was stopped in global routing, and svl2_mshr was stopped in detailed routing with -94.4 ps of setup slack at the slow corner after global routing, on a path from its inputs through the pass pick to `op_o`; both were stopped to free memory for the tag pipe's layout. The bank arbiter of an earlier tree, routed with no DRC violation, missed setup by 83.2 ps at the slow corner (633 endpoints) on the path from `busy_set_i` to `op_o`, which the block times as one cycle from the tag pipe's stage registers to the tag RAM pin flops. Its pick has since been flattened, cycle-exact, and on its own 70 um die, with pins on two layers at each edge, the unit has 143.7 ps of setup slack after clock tree synthesis, but it has not been routed. svl2_tokens, svl2_quota, svl2_credit and svl2_snoop were laid out clean on earlier trees. No layout covers the port's own logic around its links and bank arbiters (the snoop response and acknowledge arbiters of each bank with their output registers) or the wiring of svl2_bank and svl2_top. Their timing is measured only by `make synth` of the full build, before placement (figures above) |
-| netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes |
+| layout | `make pnr` fails, because svl2_data has no finished layout. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit (Saverne-L2 Verification and Implementation, section Synthesis and layout). svl2_data reached global routing with every setup path met and hold repaired to -1.6 ps at the fast corner on one data RAM write data pin, after 1,430 hold buffers. On the worst path the macro's clock pin is 76 ps later than its pin flop's, because the clock tree gives the macros a branch of their own with one leaf buffer for four macros. Its detailed routing reached 17.6 GB in its first iteration and was stopped by the out-of-memory killer while the tag pipe's route ran beside it, and it was not run again, because it cannot share the machine with another layout. svl2_port_link, svl2_csr and svl2_mem were laid out clean on the tree before the 20 ps hold repair margin and have not been run again since; their RTL has not changed. The snoop response hold of each bank (an OR of three terms in svl2_bank) and the wires between units are outside every unit layout, and the paths that cross units are timed only by `make synth` of the full build, before placement |
+| netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes. Both netlist checks were run on an earlier tree and not again after this tree's changes to the bank arbiter, the MSHR pass pick, the port's snoop response unit and the quota |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
 | formal | `make formal` fails and runs outside CI. On the formal build (2 cores, 2 sets, 2 ways, 2 MSHRs) all nine bank invariants are proved unbounded by k-induction at depth 3: single writer, recorded owner, inclusion, responses expected once, one transaction per line, directory consistency, write outcome, snoop after ACK and MSHR ceiling. The write half of the grant bound is proved the same way. The proofs assume two abstract L1s and an abstract memory written from the Interface Specification, cut the data path, hold no bit errors in the RAM and have no maintenance steps or io requests. The read and credit halves of the N = 40 grant bound end with an induction counterexample (`lemma_hold_phase_a`), because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds, and the bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. The losing CleanUnique is not reached by step 31 of its search, nor by step 46 of a stopped deeper one. Nothing is proved above the bank. `bank_prove` took 1,140 to 1,694 s on a loaded machine |
 | protocol models | each run must finish within 200 s on a loaded machine. Run one at a time at a load of 21 to 35, every run passed within 138 s. `svl2_protocol_evict` (62 s of CPU) and `svl2_protocol_clean_unique` (54 s) are kept whole and can pass 200 s at a load of 45. `svl2_protocol_clean_unique_evict` leaves out ReadUnique and silent drops, so no run has ReadUnique, CleanUnique and Evict together, and `svl2_protocol_cmo_cores` sends maintenance steps by address only. The maintenance runs are cut to one core with two lines, or several cores on one line, so no run has victims together with several cores and maintenance. The models leave out PART_RETRY counts, ERROR on a failed write-back and the one-in-eight step rate, and the pipe model has neither maintenance steps nor io requests |
 | planted faults | M02 and M10 stay waived as equivalent. M10 has no finished equivalence proof at CfgSmall or CfgFull (eqy did not finish its 3,770 partitions, and the miter's pdr search was stopped at frame 4), and M02 is proved only at the 200x34 and 256x32 tile shapes, not at 16x576. The rows M01 to M30 were drawn before the drawing command was recorded |
-| formal outside CI | `make formal`, which belongs in CI, runs outside it because it fails, and `bank_prove` alone takes 19 to 28 minutes. `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache on an eight-core machine shared with one layout run, took 1,632 s (27.2 minutes) without it: 431 s up to the top-level tests, 591 s for the two top-level lists side by side, then the coverage report and the 48 planted faults (44 killed, 2 equivalent, 2 waived) |
+| formal outside CI | `make formal`, which belongs in CI, runs outside it because it fails, and `bank_prove` alone takes 19 to 28 minutes. `make ci`, run by `.ci/run` on a clean clone with an empty HOME and an empty compiler cache on an eight-core machine shared with one layout route and the full build's synthesis, took 1,996 s (33.3 minutes) without it, above the 30 minutes that CI is allowed: 603 s up to the top-level tests, 616 s for the two top-level lists side by side, then the coverage report and the 48 planted faults (44 killed, 2 equivalent, 2 waived). The run before, on a machine shared with one layout, took 1,632 s |
