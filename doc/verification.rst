@@ -407,12 +407,12 @@ resumed run of the same flow, with the commit that holds its RTL and flow files.
      - 696.0 / 24.3
      - 1,486
    * - ``svl2_csr``
-     - f4964e2, before the hold margin
+     - 0a5a813 (``JOBS=3``)
      - 12,219, 0
      - 12,594 of 12,594, none
      - 222.0 / 76.1
      - 609.3 / 27.6
-     - 2,870
+     - 1,595
    * - ``svl2_mem``
      - 329bf2e, before the hold margin
      - clean in a run of ``make pnr``, whose report was not kept
@@ -428,9 +428,9 @@ resumed run of the same flow, with the commit that holds its RTL and flow files.
      -
      -
 
-The RTL of ``svl2_port_link``, ``svl2_csr`` and ``svl2_mem`` has not changed since the runs
-listed, and the only change to their flow settings since then is the 20 ps hold repair margin.
-They were not run again with it. ``svl2_cmo_seq`` came out with the same figures with and without
+The RTL of ``svl2_port_link`` and ``svl2_mem`` has not changed since the runs listed, and the
+only change to their flow settings since then is the 20 ps hold repair margin. They were not run
+again with it. ``svl2_cmo_seq`` and ``svl2_csr`` came out with the same figures with and without
 the margin.
 
 ``svl2_data`` has no finished layout on this tree. Its run passed the power grid, placement and
