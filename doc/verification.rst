@@ -400,12 +400,12 @@ resumed run of the same flow, with the commit that holds its RTL and flow files.
      - 801.7 / 31.7
      - 963
    * - ``svl2_port_link``
-     - 329bf2e, before the hold margin
+     - 0a5a813 (``JOBS=3``)
      - 10,606, 0
      - 12,283 of 12,283, none
      - 403.1 / 68.3
      - 696.0 / 24.3
-     - 1,486
+     - 1,964
    * - ``svl2_csr``
      - 0a5a813 (``JOBS=3``)
      - 12,219, 0
@@ -428,10 +428,10 @@ resumed run of the same flow, with the commit that holds its RTL and flow files.
      -
      -
 
-The RTL of ``svl2_port_link`` and ``svl2_mem`` has not changed since the runs listed, and the
-only change to their flow settings since then is the 20 ps hold repair margin. They were not run
-again with it. ``svl2_cmo_seq`` and ``svl2_csr`` came out with the same figures with and without
-the margin.
+The RTL of ``svl2_mem`` has not changed since the run listed, and the only change to its flow
+settings since then is the 20 ps hold repair margin. It was not run again with it.
+``svl2_cmo_seq``, ``svl2_csr`` and ``svl2_port_link`` came out with the same figures with and
+without the margin.
 
 ``svl2_data`` has no finished layout on this tree. Its run passed the power grid, placement and
 clock tree synthesis with no setup violation. The repair after clock tree synthesis inserted

@@ -113,14 +113,14 @@ is described in doc/verification.rst.
 | pnr build, standard cells and macros | under 40,000 for a whole-block layout | 239,127 cells, 34 macros, on the tree before the write-back buffer and MSHR line RAM pin flops | `make synth SYN_BUILD=pnr` |
 | pnr build, worst setup slack at 333 MHz, slow corner, before placement | 0 ps or more | 178.1 ps, no failing endpoint, on the same tree | `make synth SYN_BUILD=pnr` |
 | io build, standard cells and macros, and worst setup slack at 333 MHz before placement, the io replay path included | 0 ps or more | 635,747 cells, 240 macros, 259.8 ps, no failing endpoint, on the tree before the write-back buffer and MSHR line RAM pin flops | `make synth SYN_VARIANT=io` |
-| units laid out clean at the pnr build: every signal net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 12 of 13 (unit rows below; svl2_port_link and svl2_mem on the tree before the hold repair margin), svl2_data without a finished layout | `make pnr` |
+| units laid out clean at the pnr build: every signal net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 12 of 13 (unit rows below; svl2_mem on the tree before the hold repair margin), svl2_data without a finished layout | `make pnr` |
 | svl2_tagpipe laid out: signal nets routed, router DRC violations, worst setup / hold slack at WC and at BC | every net, none, 0 ps or more | 23,140 of 23,140, none, 83.1 / 71.2 ps and 542.7 / 4.8 ps (21,074 cells, 5 macros) | `make pnr-unit SYN_TOP=svl2_tagpipe` |
 | svl2_mshr laid out, the same figures | every net, none, 0 ps or more | 26,698 of 26,698, none, 14.2 / 75.4 ps and 502.5 / 28.2 ps (25,428 cells) | `make pnr-unit SYN_TOP=svl2_mshr` |
 | svl2_port_bank_arb laid out, the same figures | every net, none, 0 ps or more | 9,035 of 9,035, none, 141.3 / 87.4 ps and 537.3 / 32.9 ps (6,255 cells) | `make pnr-unit SYN_TOP=svl2_port_bank_arb` |
 | svl2_port_fwd laid out, the same figures | every net, none, 0 ps or more | 16,899 of 16,899, none, 392.7 / 79.6 ps and 692.2 / 29.8 ps (14,808 cells) | `make pnr-unit SYN_TOP=svl2_port_fwd` |
 | svl2_tokens, svl2_credit, svl2_snoop, svl2_quota and svl2_cmo_seq laid out, the same figures | every net, none, 0 ps or more | every net, none, worst 136.4 / 73.3 ps at WC and 583.3 / 27.2 ps at BC (svl2_credit) | `make pnr-unit SYN_TOP=<unit>` |
 | svl2_csr laid out, the same figures | every net, none, 0 ps or more | 12,594 of 12,594, none, 222.0 / 76.1 ps and 609.3 / 27.6 ps (12,219 cells) | `make pnr-unit SYN_TOP=svl2_csr` |
-| svl2_port_link laid out on the tree before the hold margin, the same figures | every net, none, 0 ps or more | 12,283 of 12,283, none, 403.1 / 68.3 ps and 696.0 / 24.3 ps (10,606 cells) | `make pnr-unit SYN_TOP=svl2_port_link` |
+| svl2_port_link laid out, the same figures | every net, none, 0 ps or more | 12,283 of 12,283, none, 403.1 / 68.3 ps and 696.0 / 24.3 ps (10,606 cells) | `make pnr-unit SYN_TOP=svl2_port_link` |
 | control outputs of the pnr netlist started from X, reset and 600 cycles after it | every one known | every one known, INIT_DONE read 132 cycles after reset, on a netlist of an earlier tree | `make netlist-xstart` |
 | smoke test on the pnr netlist, standard cells as gates from their Liberty functions | passes | passes in 4,369 cycles, as on the RTL, on a netlist of an earlier tree | `make netlist-test` |
 | io reads of resident lines | | 0.249 lines per cycle (the slave's limit is 0.25) | `make test VARIANT=io`, io_throughput_full |
@@ -146,7 +146,7 @@ is described in doc/verification.rst.
 | maintenance end wait | BUSY waits for every write-back pending in either bank when the last step ends, and for victims still waiting for a write-back buffer, core traffic included. A core write-back of a line that a CLEAN met while it was being evicted is tagged as core traffic, so if it fails the operation ends with DONE alone and the failure shows only as WB_RESP |
 | timing | `make synth` of the full build meets 333 MHz before placement (figures above); the io build's figure is from the tree before the write-back buffer and MSHR line RAMs took their pins from flops. The MSHR unit alone gives -318.8 ps at the full build (106 failing endpoints, -601.7 ps before its pass pick was restructured), on paths from its inputs through the pass pick to its outputs, which the unit's port delays leave a third of the cycle (`make synth SYN_TOP=svl2_mshr`), and the memory unit alone 445.9 ps. The worst path of the block is the write PSLVERR, decoded from PADDR in the access phase. Layout runs unit by unit at the pnr build, so the wire delay of the paths that cross units, such as the port's pick from its queue heads into the tag pipe's S1 choice and the tag RAM pin flops, has not been measured after placement |
 | RAM pins and miss path | of the revision in the Architecture Reference, this tree has every RAM pin from a flop, the S1 choice a cycle ahead of S1 merged with the port's pick, the MSHR line data in one RAM per beat with staging, the APB read flop with one wait state and the scrub check in S3. Fill forwarding (R16, R18), the AR of a miss at allocation with a dirty victim (R21) and early credits that name an MSHR (R17) are not built. Each was written twice and left out of this tree, for the figures and failures given in the two stream rows (Saverne-L2 Verification and Implementation, section Synthesis and layout) |
-| layout | `make pnr` fails, because svl2_data has no finished layout. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit (Saverne-L2 Verification and Implementation, section Synthesis and layout). svl2_data reached global routing with every setup path met and hold repaired to -1.6 ps at the fast corner on one data RAM write data pin, after 1,430 hold buffers. On the worst path the macro's clock pin is 76 ps later than its pin flop's, because the clock tree gives the macros a branch of their own with one leaf buffer for four macros. Its detailed routing reached 17.6 GB in its first iteration and was stopped by the out-of-memory killer while the tag pipe's route ran beside it, and it was not run again, because it cannot share the machine with another layout. svl2_port_link and svl2_mem were laid out clean on the tree before the 20 ps hold repair margin and have not been run again since; their RTL has not changed. The snoop response hold of each bank (an OR of three terms in svl2_bank) and the wires between units are outside every unit layout, and the paths that cross units are timed only by `make synth` of the full build, before placement |
+| layout | `make pnr` fails, because svl2_data has no finished layout. The pnr build has 239,127 cells, so `make pnr` lays it out unit by unit, with port delays measured from a flop of the unit (Saverne-L2 Verification and Implementation, section Synthesis and layout). svl2_data reached global routing with every setup path met and hold repaired to -1.6 ps at the fast corner on one data RAM write data pin, after 1,430 hold buffers. On the worst path the macro's clock pin is 76 ps later than its pin flop's, because the clock tree gives the macros a branch of their own with one leaf buffer for four macros. Its detailed routing reached 17.6 GB in its first iteration and was stopped by the out-of-memory killer while the tag pipe's route ran beside it, and it was not run again, because it cannot share the machine with another layout. svl2_mem was laid out clean on the tree before the 20 ps hold repair margin and has not been run again since; its RTL has not changed. The snoop response hold of each bank (an OR of three terms in svl2_bank) and the wires between units are outside every unit layout, and the paths that cross units are timed only by `make synth` of the full build, before placement |
 | netlist test | `make netlist-test` simulates the standard cells as generic gates taken from their Liberty functions, because Verilator did not finish elaborating the netlist with the platform's cell models in 80 minutes, so it covers synthesis and mapping but not the cells' own Verilog models, which only the X start uses. No fault has been planted in the gate netlist to show the test failing. The conversion and build take about 50 minutes. Both netlist checks were run on an earlier tree and not again after this tree's changes to the bank arbiter, the MSHR pass pick, the port's snoop response unit and the quota |
 | coverage, lines not reached | the io bridge's default arm of its response case is unhit, because only a grant sent to the bridge would reach it, and no exclusion covers it. The register file's counter saturation arm is reached only by ecc_count_saturation_small, which presets the counter through the hierarchy with a force because software cannot preset it, so it is not reached from the ports |
 | formal | `make formal` fails and runs outside CI. On the formal build (2 cores, 2 sets, 2 ways, 2 MSHRs) all nine bank invariants are proved unbounded by k-induction at depth 3: single writer, recorded owner, inclusion, responses expected once, one transaction per line, directory consistency, write outcome, snoop after ACK and MSHR ceiling. The write half of the grant bound is proved the same way. The proofs assume two abstract L1s and an abstract memory written from the Interface Specification, cut the data path, hold no bit errors in the RAM and have no maintenance steps or io requests. The read and credit halves of the N = 40 grant bound end with an induction counterexample (`lemma_hold_phase_a`), because the MSHR wait, grant, hold and replay phases and the reads that went through the wait pool have no proved bounds, and the bound's memory assumption is placed at the bank's write-back buffer, not at the AXI B response. The losing CleanUnique is not reached by step 31 of its search, nor by step 46 of a stopped deeper one. Nothing is proved above the bank. `bank_prove` took 1,140 to 1,694 s on a loaded machine |
